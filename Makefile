@@ -1,0 +1,93 @@
+# twig-seq build: lint, test and elab (see README). Run from the repository root.
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VENV := $(BUILD)/venv
+PYTHON := $(VENV)/bin/python
+
+UNITS := walker tree_bank validator cmd_rx res_tx lin_chk
+TBS := $(UNITS) top
+RTL_FILES := $(shell cat rtl/twig_seq.f)
+CHK_FILES := $(shell cat tb/chk/chk.f)
+SV_SOURCES := $(shell find rtl tb -name '*.sv' | sort)
+
+# Random initial state: every flop and undriven variable starts from a seeded random value.
+VFLAGS_SIM := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --build-jobs 4 -CFLAGS -O1
+VFLAGS_LINT := --lint-only -Wall
+
+tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
+tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
+
+.PHONY: all lint test elab venv cases test_model clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
+
+all: lint test elab
+
+venv: $(VENV)/.stamp
+$(VENV)/.stamp: model/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet -r model/requirements.txt
+	touch $@
+
+# ---------------------------------------------------------------- lint
+lint:
+	$(VERILATOR) $(VFLAGS_LINT) -f rtl/twig_seq.f --top-module twig_seq
+	$(SLANG) --quiet -f rtl/twig_seq.f --top twig_seq
+	$(VERIBLE_FORMAT) --verify $(SV_SOURCES)
+
+# ---------------------------------------------------------------- elab
+# Yosys reads the whole design through slang; check -assert fails on undriven and multiply
+# driven nets and on combinational loops, and the select fails on any latch.
+elab:
+	mkdir -p $(BUILD)
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab.log -p "read_slang -f rtl/twig_seq.f --top twig_seq; \
+	  hierarchy -check -top twig_seq; proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat"
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# ---------------------------------------------------------------- test
+define TB_RULES
+$(BUILD)/$(1)/obj/sim: $(RTL_FILES) $(CHK_FILES) rtl/twig_seq.f tb/chk/chk.f \
+		$(call tb_dir,$(1))/files.f $$(shell cat $(call tb_dir,$(1))/files.f 2>/dev/null)
+	$(VERILATOR) $(VFLAGS_SIM) -f rtl/twig_seq.f -f tb/chk/chk.f -f $(call tb_dir,$(1))/files.f \
+	  --top-module $(call tb_top,$(1)) --Mdir $(BUILD)/$(1)/obj -o sim >$(BUILD)/$(1).build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$(1).build.log; exit 1; }
+
+build_$(1): $(BUILD)/$(1)/obj/sim
+
+test_$(1): $(BUILD)/$(1)/obj/sim $(if $(filter top,$(1)),cases)
+	bash tb/run_tests.sh $(BUILD)/$(1)/obj/sim $(call tb_dir,$(1))/tests.txt $(BUILD)/$(1)/logs \
+	  $(BUILD)/results.txt $(BUILD)
+endef
+$(foreach t,$(TBS),$(eval $(call TB_RULES,$(t))))
+
+$(BUILD)/%/obj/sim: | $(BUILD)/%
+$(addprefix $(BUILD)/,$(TBS)):
+	mkdir -p $@
+
+cases: venv
+	$(PYTHON) -m model.gen_cases $(BUILD)/cases
+
+test_model: venv
+	$(PYTHON) -m pytest -q model/tests >$(BUILD)/pytest.log 2>&1; rc=$$?; tail -3 $(BUILD)/pytest.log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS model/pytest" >>$(BUILD)/results.txt; \
+	  else echo "FAIL model/pytest" >>$(BUILD)/results.txt; fi
+
+# Every test bench runs even if an earlier one fails; the summary line decides.
+test:
+	mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(TBS))
+	rm -f $(BUILD)/results.txt
+	$(MAKE) -k test_model $(addprefix test_,$(TBS)) || true
+	@test -s $(BUILD)/results.txt || { echo "test: no results"; exit 1; }
+	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt); \
+	  kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/results.txt); \
+	  missing=0; for t in model $(TBS); do grep -q " $$t/" $(BUILD)/results.txt \
+	    || { echo "test: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
+	  echo "$$pass passed, $$((fail+missing)) failed, $$kfail known failing (tests/known_failing.txt)"; \
+	  [ $$fail -eq 0 ] && [ $$missing -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)

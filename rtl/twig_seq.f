@@ -1,0 +1,15 @@
+rtl/twig_seq_pkg.sv
+rtl/ctl_bank_if.sv
+rtl/walk_bank_if.sv
+rtl/val_bank_if.sv
+rtl/ctl_val_if.sv
+rtl/ctl_walk_if.sv
+rtl/ctl_lin_if.sv
+rtl/word_stream_if.sv
+rtl/cmd_rx.sv
+rtl/tree_bank.sv
+rtl/validator.sv
+rtl/walker.sv
+rtl/lin_chk.sv
+rtl/res_tx.sv
+rtl/twig_seq.sv

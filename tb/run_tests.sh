@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Runs every line "<name> <seed> <plusargs...>" of a test list against one simulator binary.
+# A test passes only on exit status 0 with a "TEST PASSED" line; anything else is a failure.
+set -u
+bin=$1 list=$2 logdir=$3 results=$4 build=$5
+known=tests/known_failing.txt
+mkdir -p "$logdir"
+while read -r name seed args; do
+  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+  id="$(basename "$(dirname "$list")")/$name"
+  log="$logdir/$name.log"
+  args=${args//@BUILD@/$build}
+  # shellcheck disable=SC2086
+  if timeout 900 "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" $args >"$log" 2>&1 \
+    && grep -q '^TEST PASSED' "$log"; then
+    verdict=PASS
+  else
+    verdict=FAIL
+  fi
+  if [[ -f $known ]] && grep -q "^$id " "$known"; then
+    verdict="KNOWN_$verdict"
+  fi
+  echo "$verdict $id"
+  echo "$verdict $id" >>"$results"
+done <"$list"
