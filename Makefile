@@ -49,10 +49,16 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # ---------------------------------------------------------------- test
+# A unit bench's files.f lists everything it compiles (package, interfaces, unit, checkers,
+# bench); the top bench compiles the whole design, all checkers and its own files.
+tb_flist = $(if $(filter top,$(1)),-f rtl/twig_seq.f -f tb/chk/chk.f) -f $(call tb_dir,$(1))/files.f
+tb_deps = $(if $(filter top,$(1)),$(RTL_FILES) $(CHK_FILES) rtl/twig_seq.f tb/chk/chk.f)
+
 define TB_RULES
-$(BUILD)/$(1)/obj/sim: $(RTL_FILES) $(CHK_FILES) rtl/twig_seq.f tb/chk/chk.f \
-		$(call tb_dir,$(1))/files.f $$(shell cat $(call tb_dir,$(1))/files.f 2>/dev/null)
-	$(VERILATOR) $(VFLAGS_SIM) -f rtl/twig_seq.f -f tb/chk/chk.f -f $(call tb_dir,$(1))/files.f \
+$(BUILD)/$(1)/obj/sim: $(call tb_deps,$(1)) $(call tb_dir,$(1))/files.f \
+		$$(shell cat $(call tb_dir,$(1))/files.f 2>/dev/null)
+	mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VFLAGS_SIM) $(call tb_flist,$(1)) \
 	  --top-module $(call tb_top,$(1)) --Mdir $(BUILD)/$(1)/obj -o sim >$(BUILD)/$(1).build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1).build.log; exit 1; }
 
@@ -63,10 +69,6 @@ test_$(1): $(BUILD)/$(1)/obj/sim $(if $(filter top,$(1)),cases)
 	  $(BUILD)/results.txt $(BUILD)
 endef
 $(foreach t,$(TBS),$(eval $(call TB_RULES,$(t))))
-
-$(BUILD)/%/obj/sim: | $(BUILD)/%
-$(addprefix $(BUILD)/,$(TBS)):
-	mkdir -p $@
 
 cases: venv
 	$(PYTHON) -m model.gen_cases $(BUILD)/cases
@@ -80,7 +82,7 @@ test_model: venv
 test:
 	mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(TBS))
 	rm -f $(BUILD)/results.txt
-	$(MAKE) -k test_model $(addprefix test_,$(TBS)) || true
+	$(MAKE) -k -j4 test_model $(addprefix test_,$(TBS)) || true
 	@test -s $(BUILD)/results.txt || { echo "test: no results"; exit 1; }
 	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt); \
 	  kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/results.txt); \
