@@ -578,10 +578,10 @@ res_tx
 
 Round-robin among cmd_rx (0), walker (1) and lin_chk (2): the grant goes to
 the first requesting source after the last one granted. A two-entry buffer
-drives ``res_valid`` and ``res_data`` from registers. An input is taken when
-the buffer has room (``ready`` depends on the buffer state only, never on
-``res_ready`` in the same cycle), so with ``res_ready`` high res_tx moves one
-word per cycle; a word taken in cycle c is valid on res in cycle c+1 at the
+drives ``res_valid`` and ``res_data`` from registers. A source's ``ready`` is
+its grant: high when the buffer has room and the arbiter picks it. It depends
+on the buffer state and the requests, never on ``res_ready`` in the same
+cycle. With ``res_ready`` high res_tx moves one word per cycle; a word taken in cycle c is valid on res in cycle c+1 at the
 earliest. Words of one source keep their order.
 
 Timing
