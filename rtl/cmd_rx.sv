@@ -1,0 +1,377 @@
+// cmd_rx: command parser and table writer of twig-seq. Takes one command word per cycle, range-
+// and state-checks it, and either performs it through registered one-cycle strobes to the units
+// or rejects it with exactly one error word. Reports (error, VALIDATE, STATUS) go out on rep.
+module cmd_rx
+  import twig_seq_pkg::*;
+#(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int M = 4,
+    parameter int L = 2,
+    parameter int K_MAX = 4,
+    parameter int LABEL_W = 5,
+    parameter int RUN_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input logic [CMD_W-1:0] cmd_data,
+    ctl_bank_if.ctl bank,
+    ctl_val_if.ctl val,
+    ctl_walk_if.ctl walk,
+    ctl_lin_if.ctl lin,
+    word_stream_if.src rep
+);
+
+  localparam int NODE_W = $clog2(NODES);
+  localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
+  localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
+  localparam int NRESP = 2 ** Y_W;
+  localparam int MASK_BITS = M * K_MAX;
+
+  // Fields are sized for the widest supported parameters. A limit of the form 2^P becomes a
+  // mask of the field bits at or above P: any of them set is out of range.
+  localparam logic [F_SYM_W-1:0] SYM_BAD_BITS = ~F_SYM_W'((1 << X_W) - 1);
+  localparam logic [F_WEIGHT_W-1:0] WEIGHT_BAD_BITS = ~F_WEIGHT_W'((1 << W_W) - 1);
+  localparam logic [F_YALPHA_W-1:0] YALPHA_BAD_BITS = ~F_YALPHA_W'((1 << NRESP) - 1);
+  localparam logic [F_RESP_W-1:0] RESP_BAD_BITS = ~F_RESP_W'((1 << Y_W) - 1);
+  localparam logic [F_VALUE_W-1:0] LABEL_BAD_BITS = ~F_VALUE_W'((1 << LABEL_W) - 1);
+  localparam logic [F_BUDGET_W-1:0] BUDGET_BAD_BITS = ~F_BUDGET_W'((1 << SUM_W) - 1);
+  localparam logic [F_MASK_W-1:0] MASK_BAD_BITS = ~F_MASK_W'((1 << MASK_BITS) - 1);
+  localparam logic [F_COUNT_W-1:0] COUNT_BAD_BITS = ~F_COUNT_W'((1 << RUN_W) - 1);
+  // Limits that are not powers of two; one spare bit where the limit itself needs it.
+  localparam logic [F_NODE_W:0] NODE_LIMIT = (F_NODE_W + 1)'(NODES);
+  localparam logic [F_VALUE_W-1:0] CHILD_LIMIT = F_VALUE_W'(NODES);
+  localparam logic [F_ROW_W:0] ROW_LIMIT = (F_ROW_W + 1)'(L);
+  localparam logic [F_K_W-1:0] K_LIMIT = F_K_W'(K_MAX);
+
+  localparam logic [3:0] ERR_NONE = 4'd0;
+  localparam logic [F_KIND_W-1:0] KIND_RESERVED = 2'd3;
+
+  // S_IDLE is the only state that takes command words; every other state is a command in
+  // progress that holds cmd_ready low until it completes.
+  typedef enum logic [2:0] {
+    S_IDLE,      // taking command words
+    S_REPORT,    // an error or report word waits on rep for res_tx
+    S_VALIDATE,  // validator running, waiting for done
+    S_SWAP,      // swap_req raised, waiting for swap_ack
+    S_STATUS     // one cycle for the strobes of earlier commands to land before the snapshot
+  } state_t;
+
+  state_t state_q;
+  state_t state_d;
+
+  // ---------------------------------------------------------------- command fields
+  logic [OPC_W-1:0] opcode;
+  logic cmd_bank;
+  logic [F_SYM_W-1:0] f_sym;
+  logic [F_WEIGHT_W-1:0] f_weight;
+  logic [F_YALPHA_W-1:0] f_yalpha;
+  logic [F_NODE_W-1:0] f_node;
+  logic f_sync;
+  logic [F_RESP_W-1:0] f_resp;
+  logic [F_KIND_W-1:0] f_kind;
+  logic [F_VALUE_W-1:0] f_value;
+  logic [F_BUDGET_W-1:0] f_budget;
+  logic [F_ROW_W-1:0] f_row;
+  logic [F_MASK_W-1:0] f_mask;
+  logic [F_K_W-1:0] f_k;
+  logic [F_COUNT_W-1:0] f_count;
+
+  assign opcode = cmd_data[OPC_LSB+:OPC_W];
+  assign cmd_bank = cmd_data[BANK_BIT];
+  assign f_sym = cmd_data[F_SYM_LSB+:F_SYM_W];
+  assign f_weight = cmd_data[F_WEIGHT_LSB+:F_WEIGHT_W];
+  assign f_yalpha = cmd_data[F_YALPHA_LSB+:F_YALPHA_W];
+  assign f_node = cmd_data[F_NODE_LSB+:F_NODE_W];
+  assign f_sync = cmd_data[F_SYNC_BIT];
+  assign f_resp = cmd_data[F_RESP_LSB+:F_RESP_W];
+  assign f_kind = cmd_data[F_KIND_LSB+:F_KIND_W];
+  assign f_value = cmd_data[F_VALUE_LSB+:F_VALUE_W];
+  assign f_budget = cmd_data[F_BUDGET_LSB+:F_BUDGET_W];
+  assign f_row = cmd_data[F_ROW_LSB+:F_ROW_W];
+  assign f_mask = cmd_data[F_MASK_LSB+:F_MASK_W];
+  assign f_k = cmd_data[F_K_LSB+:F_K_W];
+  assign f_count = cmd_data[F_COUNT_LSB+:F_COUNT_W];
+
+  // ---------------------------------------------------------------- registers
+  logic cmd_ready_q;
+  logic wr_valid_q;
+  logic [2:0] wr_op_q;
+  logic wr_bank_q;
+  logic [NODE_W-1:0] wr_node_q;
+  logic [X_W-1:0] wr_sym_q;
+  logic wr_sync_q;
+  logic [Y_W-1:0] wr_resp_q;
+  logic [1:0] wr_kind_q;
+  logic [VAL_W-1:0] wr_value_q;
+  logic [W_W-1:0] wr_weight_q;
+  logic [NRESP-1:0] wr_yalpha_q;
+  logic swap_req_q;
+  logic val_start_q;
+  logic run_start_q;
+  logic [RUN_W-1:0] run_count_q;
+  logic abort_q;
+  logic run_sent_q;
+  logic [SUM_W-1:0] budget_q;
+  logic row_wr_q;
+  logic [2:0] row_idx_q;
+  logic [MASK_BITS-1:0] row_mask_q;
+  logic commit_q;
+  logic [3:0] commit_k_q;
+  logic rep_valid_q;
+  logic [CMD_W-1:0] rep_data_q;
+
+  // ---------------------------------------------------------------- checks
+  logic cmd_take;
+  logic opcode_known;
+  logic is_bank_write;
+  logic range_bad;
+  logic shadow_validated;
+  logic run_busy;
+  logic [3:0] reject_reason;
+  logic accept;
+
+  assign cmd_take = cmd_valid && cmd_ready_q;
+
+  always_comb begin
+    opcode_known = 1'b1;
+    is_bank_write = 1'b0;
+    range_bad = 1'b0;
+    unique case (opcode)
+      OPC_NOP, OPC_VALIDATE, OPC_SWAP, OPC_ABORT, OPC_STATUS: ;
+      OPC_CLEAR: is_bank_write = 1'b1;
+      OPC_SET_WEIGHT: begin
+        is_bank_write = 1'b1;
+        range_bad = |(f_sym & SYM_BAD_BITS) || |(f_weight & WEIGHT_BAD_BITS);
+      end
+      OPC_SET_YALPHA: begin
+        is_bank_write = 1'b1;
+        range_bad = |(f_yalpha & YALPHA_BAD_BITS);
+      end
+      OPC_WR_NODE: begin
+        is_bank_write = 1'b1;
+        range_bad = ({1'b0, f_node} >= NODE_LIMIT) || |(f_sym & SYM_BAD_BITS);
+      end
+      OPC_WR_BRANCH: begin
+        is_bank_write = 1'b1;
+        // The value field is checked against what the kind makes of it; NONE ignores it.
+        range_bad = ({1'b0, f_node} >= NODE_LIMIT) || |(f_resp & RESP_BAD_BITS)
+            || (f_kind == KIND_RESERVED)
+            || (f_kind == KIND_CHILD && f_value >= CHILD_LIMIT)
+            || (f_kind == KIND_LEAF && |(f_value & LABEL_BAD_BITS));
+      end
+      OPC_SET_BUDGET: range_bad = |(f_budget & BUDGET_BAD_BITS);
+      OPC_SET_LIN_ROW: range_bad = ({1'b0, f_row} >= ROW_LIMIT) || |(f_mask & MASK_BAD_BITS);
+      OPC_SET_LIN: range_bad = f_k > K_LIMIT;
+      OPC_RUN: range_bad = (f_count == '0) || |(f_count & COUNT_BAD_BITS);
+      default: opcode_known = 1'b0;
+    endcase
+  end
+
+  // A write strobe still in flight clears the shadow's validated flag at the end of this
+  // cycle, so a SWAP right behind it must already see the bank as not validated.
+  assign shadow_validated = bank.validated[!bank.active_bank]
+      && !(wr_valid_q && wr_bank_q == !bank.active_bank);
+
+  // busy rises the cycle after run_start; a RUN sent but not yet seen as busy counts as busy,
+  // so two back-to-back RUN words cannot both start.
+  assign run_busy = walk.busy || run_sent_q;
+
+  // First failing check names the reason: UNKNOWN_OP, RANGE, then the state checks.
+  always_comb begin
+    reject_reason = ERR_NONE;
+    if (!opcode_known) begin
+      reject_reason = ERR_UNKNOWN_OP;
+    end else if (range_bad) begin
+      reject_reason = ERR_RANGE;
+    end else if (is_bank_write && cmd_bank == bank.active_bank) begin
+      reject_reason = ERR_ACTIVE_BANK;
+    end else if (opcode == OPC_SWAP && !shadow_validated) begin
+      reject_reason = ERR_NOT_VALIDATED;
+    end else if (opcode == OPC_RUN && run_busy) begin
+      reject_reason = ERR_BUSY;
+    end else if (opcode == OPC_RUN && !bank.validated[bank.active_bank]) begin
+      reject_reason = ERR_NO_TREE;
+    end
+  end
+
+  assign accept = cmd_take && reject_reason == ERR_NONE;
+
+  // ---------------------------------------------------------------- report words
+  status_word_t status_word;
+
+  always_comb begin
+    status_word.rtype = RTYPE_STATUS;
+    status_word.active_bank = bank.active_bank;
+    status_word.validated_a = bank.validated[BANK_A];
+    status_word.validated_b = bank.validated[BANK_B];
+    status_word.walker_state = walk.state;
+    status_word.repeats_left = R_REPEATS_W'(walk.repeats_left);
+    status_word.lin_armed = lin.armed;
+    status_word.lin_alarm = lin.alarm;
+    status_word.lin_mismatch_count = lin.mismatch_count;
+    status_word.stray_count = walk.stray_count;
+  end
+
+  // ---------------------------------------------------------------- sequencing
+  logic rep_load;
+  logic [CMD_W-1:0] rep_word;
+
+  always_comb begin
+    state_d  = state_q;
+    rep_load = 1'b0;
+    rep_word = make_error(reject_reason, opcode);
+    unique case (state_q)
+      S_IDLE: begin
+        if (cmd_take) begin
+          if (reject_reason != ERR_NONE) begin
+            rep_load = 1'b1;
+            state_d  = S_REPORT;
+          end else if (opcode == OPC_VALIDATE) begin
+            state_d = S_VALIDATE;
+          end else if (opcode == OPC_SWAP) begin
+            state_d = S_SWAP;
+          end else if (opcode == OPC_STATUS) begin
+            state_d = S_STATUS;
+          end
+        end
+      end
+      S_REPORT: begin
+        if (rep.ready) begin
+          state_d = S_IDLE;
+        end
+      end
+      S_VALIDATE: begin
+        if (val.done) begin
+          rep_load = 1'b1;
+          rep_word = make_validate(val.pass, val.reason, 8'(val.node), R_SUM_W'(val.weight));
+          state_d  = S_REPORT;
+        end
+      end
+      S_SWAP: begin
+        if (bank.swap_ack) begin
+          state_d = S_IDLE;
+        end
+      end
+      S_STATUS: begin
+        rep_load = 1'b1;
+        rep_word = status_word;
+        state_d  = S_REPORT;
+      end
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  // Control state. The level outputs (cmd_ready, swap_req, rep valid) are registered copies of
+  // the next state, so no unit sees a decode of the state register. cmd_ready resets high so
+  // that it is high in the first cycle after reset; a word offered during reset is dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+      cmd_ready_q <= 1'b1;
+      swap_req_q <= 1'b0;
+      rep_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
+      val_start_q <= 1'b0;
+      run_start_q <= 1'b0;
+      abort_q <= 1'b0;
+      run_sent_q <= 1'b0;
+      row_wr_q <= 1'b0;
+      commit_q <= 1'b0;
+      budget_q <= '1;
+    end else begin
+      state_q <= state_d;
+      cmd_ready_q <= state_d == S_IDLE;
+      swap_req_q <= state_d == S_SWAP;
+      rep_valid_q <= state_d == S_REPORT;
+      wr_valid_q <= accept && is_bank_write;
+      val_start_q <= accept && opcode == OPC_VALIDATE;
+      run_start_q <= accept && opcode == OPC_RUN;
+      abort_q <= accept && opcode == OPC_ABORT;
+      row_wr_q <= accept && opcode == OPC_SET_LIN_ROW;
+      commit_q <= accept && opcode == OPC_SET_LIN;
+      if (accept && opcode == OPC_RUN) begin
+        run_sent_q <= 1'b1;
+      end else if (walk.busy) begin
+        run_sent_q <= 1'b0;
+      end
+      if (accept && opcode == OPC_SET_BUDGET) begin
+        budget_q <= f_budget[SUM_W-1:0];
+      end
+    end
+  end
+
+  // Payload registers need no reset: each is loaded together with its strobe and is read only
+  // while that strobe (or rep valid) is high.
+  always_ff @(posedge clk) begin
+    if (accept && is_bank_write) begin
+      unique case (opcode)
+        OPC_CLEAR: wr_op_q <= WROP_CLEAR;
+        OPC_SET_WEIGHT: wr_op_q <= WROP_WEIGHT;
+        OPC_SET_YALPHA: wr_op_q <= WROP_YALPHA;
+        OPC_WR_NODE: wr_op_q <= WROP_NODE;
+        default: wr_op_q <= WROP_BRANCH;
+      endcase
+      wr_bank_q <= cmd_bank;
+      wr_node_q <= f_node[NODE_W-1:0];
+      wr_sym_q <= f_sym[X_W-1:0];
+      wr_sync_q <= f_sync;
+      wr_resp_q <= f_resp[Y_W-1:0];
+      wr_kind_q <= f_kind;
+      wr_value_q <= f_value[VAL_W-1:0];
+      wr_weight_q <= f_weight[W_W-1:0];
+      wr_yalpha_q <= f_yalpha[NRESP-1:0];
+    end
+    if (accept && opcode == OPC_RUN) begin
+      run_count_q <= f_count[RUN_W-1:0];
+    end
+    if (accept && opcode == OPC_SET_LIN_ROW) begin
+      row_idx_q  <= f_row;
+      row_mask_q <= f_mask[MASK_BITS-1:0];
+    end
+    if (accept && opcode == OPC_SET_LIN) begin
+      commit_k_q <= f_k;
+    end
+    if (rep_load) begin
+      rep_data_q <= rep_word;
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs
+  assign cmd_ready = cmd_ready_q;
+
+  assign bank.wr_valid = wr_valid_q;
+  assign bank.wr_op = wr_op_q;
+  assign bank.wr_bank = wr_bank_q;
+  assign bank.wr_node = wr_node_q;
+  assign bank.wr_sym = wr_sym_q;
+  assign bank.wr_sync = wr_sync_q;
+  assign bank.wr_resp = wr_resp_q;
+  assign bank.wr_kind = wr_kind_q;
+  assign bank.wr_value = wr_value_q;
+  assign bank.wr_weight = wr_weight_q;
+  assign bank.wr_yalpha = wr_yalpha_q;
+  assign bank.swap_req = swap_req_q;
+
+  assign val.start = val_start_q;
+  assign val.budget = budget_q;
+
+  assign walk.run_start = run_start_q;
+  assign walk.run_count = run_count_q;
+  assign walk.abort = abort_q;
+  assign walk.budget = budget_q;
+
+  assign lin.row_wr = row_wr_q;
+  assign lin.row_idx = row_idx_q;
+  assign lin.row_mask = row_mask_q;
+  assign lin.commit = commit_q;
+  assign lin.commit_k = commit_k_q;
+
+  assign rep.valid = rep_valid_q;
+  assign rep.data = rep_data_q;
+
+endmodule

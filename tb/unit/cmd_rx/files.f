@@ -1,0 +1,10 @@
+rtl/twig_seq_pkg.sv
+rtl/ctl_bank_if.sv
+rtl/ctl_val_if.sv
+rtl/ctl_walk_if.sv
+rtl/ctl_lin_if.sv
+rtl/word_stream_if.sv
+rtl/cmd_rx.sv
+tb/chk/stream_chk.sv
+tb/chk/cmd_rx_chk.sv
+tb/unit/cmd_rx/tb_cmd_rx.sv
