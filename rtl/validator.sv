@@ -1,0 +1,273 @@
+// validator: checks the shadow bank on VALIDATE in one downward pass, one node per cycle, and
+// computes the heaviest path weight below every node on the way (doc/spec.rst, "validator").
+// Three-stage pipeline per node: fetch the entry, look up its children, sum and store.
+module validator
+  import twig_seq_pkg::*;
+#(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int LABEL_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    ctl_val_if.validator ctl,
+    val_bank_if.validator bank
+);
+  localparam int NODE_W = $clog2(NODES);
+  localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
+  localparam int NRESP = 2 ** Y_W;
+  localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
+  localparam logic [NODE_W-1:0] LAST_NODE = NODE_W'(NODES - 1);
+
+  // Pipeline, one node per stage per cycle:
+  //   fetch   read the node's entry from the bank (fetch_node), register it;
+  //   look-up check symbol and children, look up the children's path weights, register them;
+  //   sum     heaviest child plus own weight, store it; at the root, compare with the budget.
+  // A node's children all have larger indices, so they have left the sum stage before the node
+  // is looked up, except the node just above it, which is in the sum stage in the same cycle and
+  // whose sum is forwarded. Faults are found in the look-up stage, in pass order; only the
+  // budget check waits for the sum. A full pass gives done NODES+2 cycles after start.
+
+  typedef enum logic [1:0] {
+    S_IDLE,
+    S_SCAN,
+    S_DONE
+  } val_state_t;
+
+  val_state_t state;
+
+  // ---------------------------------------------------------------- fetch stage
+  // fetch_node rests at NODES-1 while idle, so the first entry is fetched in the cycle of start.
+  logic [NODE_W-1:0] fetch_node;
+  logic fetch;
+  logic [X_W-1:0] fetch_sym;
+
+  // Look-up stage registers: the entry fetched in the previous cycle.
+  logic lk_valid;
+  logic [NODE_W-1:0] lk_node;
+  logic lk_used;
+  logic lk_sync;
+  logic [W_W-1:0] lk_weight;
+  logic [NRESP-1:0][1:0] lk_kind;
+  logic [NRESP-1:0][VAL_W-1:0] lk_value;
+
+  // Sum stage registers.
+  logic sum_valid;
+  logic [NODE_W-1:0] sum_node;
+  logic sum_used;
+  logic [W_W-1:0] sum_weight;
+  logic [NRESP-1:0][SUM_W-1:0] sum_branch;
+
+  // Per-node results of the running pass; entries of nodes not yet looked up (or summed) are
+  // never read, so they need no clearing between passes.
+  logic [NODES-1:0] seen_used;
+  logic [NODES-1:0][SUM_W-1:0] path_weight;
+
+  // Only the root in the look-up stage ends the fetching: every node is fetched exactly once.
+  assign fetch = ((state == S_IDLE) && ctl.start)
+      || ((state == S_SCAN) && lk_valid && (lk_node != '0));
+  assign fetch_sym = bank.rd_sym;
+  assign bank.rd_node = fetch_node;
+
+  // Entry payload is data: it matters only while lk_used, which is reset.
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      lk_sync   <= bank.rd_sync;
+      lk_weight <= bank.rd_weight[fetch_sym];
+      lk_kind   <= bank.rd_kind;
+      lk_value  <= bank.rd_value;
+    end
+  end
+
+  // ---------------------------------------------------------------- sum stage
+  logic [SUM_W-1:0] heaviest_below;
+  logic [SUM_W-1:0] node_path_weight;
+  logic over_budget;
+
+  // Heaviest branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels deep
+  // rather than a chain of 2^Y_W.
+  always_comb begin
+    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+
+    max_tree = sum_branch;
+    for (int span = 1; span < NRESP; span = span * 2) begin
+      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
+        if (max_tree[low+span] > max_tree[low]) begin
+          max_tree[low] = max_tree[low+span];
+        end
+      end
+    end
+    heaviest_below = max_tree[0];
+  end
+
+  // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
+  assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
+  assign over_budget = node_path_weight > ctl.budget;
+
+  // ---------------------------------------------------------------- look-up stage
+  logic [NRESP-1:0][SUM_W-1:0] lk_branch;
+  logic bad_symbol;
+  logic bad_child;
+
+  // Per branch: is it a CHILD that breaks the tree rules, and the heaviest path below it (0 for
+  // LEAF, NONE and branches a sync node does not use).
+  always_comb begin
+    logic [VAL_W-1:0] child;
+    logic branch_checked;
+    logic child_ok;
+    logic child_in_sum;
+
+    bad_child = 1'b0;
+    lk_branch = '0;
+    for (int br = 0; br < NRESP; br++) begin
+      child = lk_value[br];
+      // A sync node serves every response with branch 0, so only that branch exists.
+      branch_checked = (br == 0) || !lk_sync;
+      // The full value is compared, so a child index at or above NODES is caught even where the
+      // value field is wider than a node index.
+      child_ok = (int'(child) > int'(lk_node))
+          && (int'(child) < NODES)
+          && seen_used[child[NODE_W-1:0]];
+      child_in_sum = sum_valid && (int'(child) == int'(sum_node));
+      if (branch_checked && (lk_kind[br] == KIND_CHILD)) begin
+        if (!child_ok) begin
+          bad_child = 1'b1;
+        end else if (child_in_sum) begin
+          lk_branch[br] = node_path_weight;
+        end else begin
+          lk_branch[br] = path_weight[child[NODE_W-1:0]];
+        end
+      end
+    end
+  end
+
+  assign bad_symbol = (lk_weight == '0);
+
+  // ---------------------------------------------------------------- pass sequencing
+  logic node_fault;
+  logic root_missing;
+  logic [3:0] fault_reason;
+  logic root_summed;
+
+  // Result, held from the end of the pass until the next start.
+  logic result_pass;
+  logic [3:0] result_reason;
+  logic [NODE_W-1:0] result_node;
+  logic [SUM_W-1:0] result_weight;
+
+  always_comb begin
+    node_fault   = lk_valid && lk_used && (bad_symbol || bad_child);
+    root_missing = lk_valid && (lk_node == '0) && !lk_used;
+    root_summed  = sum_valid && (sum_node == '0);
+    // A bad symbol is reported before a bad child of the same node, following the order of the
+    // fail reasons.
+    if (bad_symbol) begin
+      fault_reason = VF_BAD_SYMBOL;
+    end else begin
+      fault_reason = VF_BAD_CHILD;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      fetch_node <= LAST_NODE;
+      lk_valid <= 1'b0;
+      lk_node <= LAST_NODE;
+      lk_used <= 1'b0;
+      sum_valid <= 1'b0;
+      sum_node <= LAST_NODE;
+      sum_used <= 1'b0;
+      seen_used <= '0;
+      result_pass <= 1'b0;
+      result_reason <= VF_NONE;
+      result_node <= '0;
+      result_weight <= '0;
+    end else begin
+      if (fetch) begin
+        lk_node <= fetch_node;
+        lk_used <= bank.rd_used;
+      end
+      case (state)
+        S_IDLE: begin
+          if (ctl.start) begin
+            state <= S_SCAN;
+            fetch_node <= fetch_node - 1'b1;
+            lk_valid <= 1'b1;
+            result_pass <= 1'b0;
+            result_reason <= VF_NONE;
+            result_node <= '0;
+            result_weight <= '0;
+          end
+        end
+        S_SCAN: begin
+          // Fetch: the next node down, until the root has been fetched. The address wraps after
+          // the root and is not used again before the end of the pass resets it.
+          lk_valid <= fetch;
+          if (fetch) begin
+            fetch_node <= fetch_node - 1'b1;
+          end
+          // Look-up: record the node and hand it to the sum stage, or end the pass on a fault.
+          if (lk_valid) begin
+            seen_used[lk_node] <= lk_used;
+          end
+          sum_valid <= lk_valid;
+          sum_node  <= lk_node;
+          sum_used  <= lk_used;
+          if (node_fault) begin
+            state <= S_DONE;
+            result_reason <= fault_reason;
+            result_node <= lk_node;
+          end else if (root_missing) begin
+            state <= S_DONE;
+            result_reason <= VF_NO_ROOT;
+          end else if (root_summed) begin
+            // Sum: the root's heaviest path, the last step of a pass without a fault.
+            state <= S_DONE;
+            result_weight <= node_path_weight;
+            if (over_budget) begin
+              result_reason <= VF_OVER_BUDGET;
+            end else begin
+              result_pass <= 1'b1;
+            end
+          end
+        end
+        S_DONE: begin
+          state <= S_IDLE;
+          fetch_node <= LAST_NODE;
+          lk_valid <= 1'b0;
+          sum_valid <= 1'b0;
+        end
+        default: begin
+          state <= S_IDLE;
+          fetch_node <= LAST_NODE;
+          lk_valid <= 1'b0;
+          sum_valid <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Data registers of the sum stage and the stored path weights, written only for used nodes
+  // whose checks passed.
+  always_ff @(posedge clk) begin
+    sum_weight <= lk_weight;
+    sum_branch <= lk_branch;
+    if ((state == S_SCAN) && sum_valid && sum_used) begin
+      path_weight[sum_node] <= node_path_weight;
+    end
+  end
+
+  // done and set_valid come from the state register, so the report and the validated flag carry
+  // the same result at the same edge.
+  assign ctl.done = (state == S_DONE);
+  assign ctl.pass = result_pass;
+  assign ctl.reason = result_reason;
+  assign ctl.node = result_node;
+  assign ctl.weight = result_weight;
+  assign bank.set_valid = (state == S_DONE);
+  assign bank.set_pass = result_pass;
+
+endmodule

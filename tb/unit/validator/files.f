@@ -1,0 +1,7 @@
+rtl/twig_seq_pkg.sv
+rtl/ctl_val_if.sv
+rtl/val_bank_if.sv
+rtl/validator.sv
+tb/chk/stream_chk.sv
+tb/chk/validator_chk.sv
+tb/unit/validator/tb_validator.sv
