@@ -1,0 +1,133 @@
+// tb_common_pkg: widths, the per-cycle pin sample and result-word helpers of the top-level bench.
+// The widths are twig_seq's defaults: the bench instances the design with default parameters.
+package tb_common_pkg;
+  import twig_seq_pkg::*;
+
+  localparam int X_W = 2;
+  localparam int Y_W = 2;
+  localparam int NODES = 32;
+  localparam int M = 4;
+  localparam int L = 2;
+  localparam int K_MAX = 4;
+  localparam int TIMEOUT_CYC = 256;
+
+  // Result sources, in the order of res_tx's round robin.
+  localparam int SRC_CMD = 0;
+  localparam int SRC_WALK = 1;
+  localparam int SRC_LIN = 2;
+  localparam int NUM_SRC = 3;
+
+  // Every top-level pin plus the walker's and lin_chk's word streams into res_tx, as seen in
+  // one cycle (sampled at the rising edge that ends the cycle).
+  typedef struct packed {
+    logic rst_n;
+    logic cmd_valid;
+    logic cmd_ready;
+    logic [31:0] cmd_data;
+    logic res_valid;
+    logic res_ready;
+    logic [31:0] res_data;
+    logic x_valid;
+    logic x_ready;
+    logic [X_W-1:0] x_data;
+    logic y_valid;
+    logic y_ready;
+    logic [Y_W-1:0] y_data;
+    logic lin_valid;
+    logic [L-1:0] lin_u;
+    logic [M-1:0] lin_y;
+    logic lin_rec_valid;
+    logic [L-1:0] lin_rec_u;
+    logic lin_rec_checked;
+    logic lin_rec_mismatch;
+    logic lin_alarm;
+    logic busy;
+    logic walk_valid;
+    logic walk_ready;
+    logic [31:0] walk_data;
+    logic lin_word_valid;
+    logic lin_word_ready;
+  } pins_t;
+
+  // Which source a result word comes from: type 0 with status LIN_MISMATCH is lin_chk, any
+  // other verdict is the walker, error, VALIDATE and STATUS words are cmd_rx.
+  function automatic int word_source(logic [31:0] word);
+    if (word[31:30] != RTYPE_VERDICT) return SRC_CMD;
+    if (word[29:27] == ST_LIN_MISMATCH) return SRC_LIN;
+    return SRC_WALK;
+  endfunction
+
+  function automatic string src_name(int src);
+    case (src)
+      SRC_CMD:  return "c";
+      SRC_WALK: return "w";
+      default:  return "l";
+    endcase
+  endfunction
+
+  function automatic int src_from_name(string name);
+    if (name == "c") return SRC_CMD;
+    if (name == "w") return SRC_WALK;
+    if (name == "l") return SRC_LIN;
+    return -1;
+  endfunction
+
+  function automatic string status_name(logic [2:0] status);
+    case (status)
+      ST_OK: return "OK";
+      ST_NO_MATCH: return "NO_MATCH";
+      ST_ILLEGAL_Y: return "ILLEGAL_Y";
+      ST_TIMEOUT: return "TIMEOUT";
+      ST_BUDGET: return "BUDGET";
+      ST_LIN_MISMATCH: return "LIN_MISMATCH";
+      default: return "status?";
+    endcase
+  endfunction
+
+  // Human-readable form of a result word, for failure messages.
+  function automatic string word_str(logic [31:0] word);
+    case (word[31:30])
+      RTYPE_VERDICT: begin
+        if (word[29:27] == ST_LIN_MISMATCH)
+          return $sformatf("LIN_MISMATCH sample=%0d bits=%02h", word[26:8], word[7:0]);
+        return $sformatf(
+            "%s leaf=%0d weight=%0d steps=%0d",
+            status_name(
+                word[29:27]
+            ),
+            word[26:19],
+            word[18:6],
+            word[5:0]
+        );
+      end
+      RTYPE_ERROR: return $sformatf("error reason=%0d opcode=%h", word[27:24], word[23:20]);
+      RTYPE_VALIDATE:
+      return $sformatf(
+          "VALIDATE pass=%0d reason=%0d node=%0d weight=%0d",
+          word[29],
+          word[27:24],
+          word[23:16],
+          word[12:0]
+      );
+      default:
+      return $sformatf(
+          "STATUS AB=%0d VA=%0d VB=%0d ws=%0d repeats=%0d LA=%0d AL=%0d lincnt=%0d stray=%0d",
+          word[29],
+          word[28],
+          word[27],
+          word[26:25],
+          word[24:17],
+          word[16],
+          word[15],
+          word[14:8],
+          word[7:0]
+      );
+    endcase
+  endfunction
+
+  // Parity of the set bits of a vector: one GF(2) inner product.
+  function automatic bit parity64(logic [63:0] bits);
+    return ^bits;
+  endfunction
+
+endpackage

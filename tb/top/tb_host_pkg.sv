@@ -1,0 +1,470 @@
+// tb_host_pkg: the host. Plays a case file (tb/README.rst, "Top-level case files") directive by
+// directive: command words on cmd, expectations into the scoreboard, peer settings, resets and
+// the linear block's samples.
+package tb_host_pkg;
+  import twig_seq_pkg::*;
+  import tb_common_pkg::*;
+  import tb_scoreboard_pkg::*;
+  import tb_target_pkg::*;
+  import tb_lin_block_pkg::*;
+  import tb_lin_recon_pkg::*;
+  import tb_res_monitor_pkg::*;
+  import tb_port_checker_pkg::*;
+
+  // Longest a single wait (cmd_ready, wait, drain) may take before the bench gives up.
+  localparam int WAIT_LIMIT = 200_000;
+  localparam int DRAIN_TAIL = 50;
+
+  // Shared per-cycle view: the rising edge that ends a cycle triggers `tick` once every
+  // monitor has seen that cycle's pins.
+  class tb_sync;
+    event tick;
+    longint unsigned cycle;
+    pins_t pins;
+  endclass
+
+  class tb_host;
+    virtual tb_twig_seq_if vif;
+    tb_sync sync;
+    tb_scoreboard sb;
+    tb_target target;
+    tb_lin_block lin;
+    tb_lin_recon recon;
+    tb_res_monitor monitor;
+    tb_port_checker port_chk;
+
+    string case_path;
+    string case_name;
+    int fd;
+    int line_no;
+    int unsigned commands_sent;
+    bit lin_background;
+    bit response_sync;
+    longint unsigned response_cycle;
+    logic [M-1:0] lin_faults[int];
+
+    function new(virtual tb_twig_seq_if vif, tb_sync sync, tb_scoreboard sb, tb_target target,
+                 tb_lin_block lin, tb_lin_recon recon, tb_res_monitor monitor,
+                 tb_port_checker port_chk);
+      this.vif = vif;
+      this.sync = sync;
+      this.sb = sb;
+      this.target = target;
+      this.lin = lin;
+      this.recon = recon;
+      this.monitor = monitor;
+      this.port_chk = port_chk;
+      commands_sent = 0;
+      line_no = 0;
+      response_sync = 0;
+      lin_background = 0;
+    endfunction
+
+    task automatic next_cycle();
+      @(sync.tick);
+    endtask
+
+    // ------------------------------------------------------------ case-file reading
+    function void fail(string msg);
+      $fatal(1, "%s:%0d: %s", case_path, line_no, msg);
+    endfunction
+
+    // Splits the next non-empty line (comments stripped) into tokens; 0 at end of file.
+    function automatic int next_tokens(ref string tokens[$]);
+      string line;
+      string token;
+      while (!$feof(
+          fd
+      )) begin
+        line = "";
+        if ($fgets(line, fd) == 0) break;
+        line_no++;
+        tokens.delete();
+        token = "";
+        for (int i = 0; i < line.len(); i++) begin
+          byte ch;
+          ch = line[i];
+          if (ch == "#") break;
+          if (ch == " " || ch == "\t" || ch == "\n" || ch == 8'd13) begin
+            if (token.len() > 0) tokens.push_back(token);
+            token = "";
+          end else token = {token, string'(ch)};
+        end
+        if (token.len() > 0) tokens.push_back(token);
+        if (tokens.size() > 0) return 1;
+      end
+      return 0;
+    endfunction
+
+    function int dec(string token);
+      for (int i = 0; i < token.len(); i++)
+      if (token[i] < "0" || token[i] > "9") fail($sformatf("'%s' is not a decimal number", token));
+      return token.atoi();
+    endfunction
+
+    function logic [31:0] hex(string token);
+      for (int i = 0; i < token.len(); i++)
+      if (!((token[i] >= "0" && token[i] <= "9") || (token[i] >= "a" && token[i] <= "f") ||
+            (token[i] >= "A" && token[i] <= "F")))
+        fail($sformatf("'%s' is not a hexadecimal word", token));
+      if (token.len() > 8) fail($sformatf("'%s' is wider than 32 bits", token));
+      return 32'(token.atohex());
+    endfunction
+
+    function void need(string tokens[$], int count);
+      if (tokens.size() != count)
+        fail($sformatf("%s takes %0d operands, %0d given", tokens[0], count - 1, tokens.size() - 1
+             ));
+    endfunction
+
+    // ------------------------------------------------------------ waiting
+    task automatic wait_until_done(string what, ref int unsigned cycles);
+      cycles++;
+      if (cycles > WAIT_LIMIT)
+        $fatal(
+            1,
+            "%s:%0d: %s did not complete within %0d cycles (%s, busy=%0d cmd_ready=%0d)",
+            case_path,
+            line_no,
+            what,
+            WAIT_LIMIT,
+            sb.pending_str(),
+            sync.pins.busy,
+            sync.pins.cmd_ready
+        );
+      next_cycle();
+    endtask
+
+    task automatic send_cmd(logic [31:0] word);
+      int unsigned waited;
+      waited = 0;
+      vif.cmd_valid <= 1'b1;
+      vif.cmd_data  <= word;
+      do
+        wait_until_done($sformatf("cmd %08h", word), waited);
+      while (!(sync.pins.cmd_valid && sync.pins.cmd_ready));
+      commands_sent++;
+      if (response_sync) begin
+        if (sync.cycle != response_cycle)
+          fail($sformatf(
+               "cmd %08h taken in cycle %0d, not with the response in cycle %0d",
+               word,
+               sync.cycle,
+               response_cycle
+               ));
+        response_sync = 0;
+      end
+      vif.cmd_valid <= 1'b0;
+      vif.cmd_data  <= $urandom;
+    endtask
+
+    function bit quiet();
+      return sb.outstanding() == 0 && !sync.pins.busy && sync.pins.cmd_ready && recon.idle() &&
+          !lin_background;
+    endfunction
+
+    task automatic drain();
+      int unsigned waited;
+      waited = 0;
+      while (!quiet()) wait_until_done("drain", waited);
+      repeat (DRAIN_TAIL) next_cycle();
+    endtask
+
+    task automatic wait_words(int src, int unsigned count);
+      int unsigned waited;
+      waited = 0;
+      while (sb.arrived[src] < count)
+        wait_until_done($sformatf("wait %s %0d", src_name(src), count), waited);
+    endtask
+
+    task automatic apply_reset(int cycles);
+      if (cycles < 1) fail("reset needs at least one cycle");
+      sb.drop_all();
+      vif.rst_n <= 1'b0;
+      repeat (cycles) next_cycle();
+      vif.rst_n <= 1'b1;
+      sb.drop_all();
+    endtask
+
+    // ------------------------------------------------------------ linear block
+    task automatic drive_sample(logic [L-1:0] u, int index);
+      logic [M-1:0] y;
+      y = lin.output_for(u);
+      if (lin_faults.exists(index)) y ^= lin_faults[index];
+      vif.lin_valid <= 1'b1;
+      vif.lin_u <= u;
+      vif.lin_y <= y;
+      lin.advance(u);
+      next_cycle();
+    endtask
+
+    task automatic lin_idle();
+      vif.lin_valid <= 1'b0;
+      vif.lin_u <= L'($urandom);
+      vif.lin_y <= M'($urandom);
+    endtask
+
+    task automatic lin_run(int samples, int gap_percent);
+      lin.check_complete();
+      for (int index = 0; index < samples; index++) begin
+        while (gap_percent > 0 && $urandom_range(
+            99, 0
+        ) < gap_percent) begin
+          lin_idle();
+          next_cycle();
+        end
+        drive_sample(L'($urandom), index);
+      end
+      lin_idle();
+      lin_faults.delete();
+    endtask
+
+    task automatic lin_wait();
+      int unsigned waited;
+      waited = 0;
+      while (lin_background) wait_until_done("linwait", waited);
+    endtask
+
+    // linrun in the background: the directives after it run while the samples stream.
+    task automatic lin_start(int samples, int gap_percent);
+      lin_wait();
+      lin_background = 1;
+      fork
+        begin
+          lin_run(samples, gap_percent);
+          lin_background = 0;
+        end
+      join_none
+    endtask
+
+    task automatic lin_seq(string tokens[$]);
+      lin.check_complete();
+      for (int index = 0; index + 1 < tokens.size(); index++)
+        drive_sample(L'(tb_lin_block::bits_of(tokens[index+1], L, "linseq input")), index);
+      lin_idle();
+      lin_faults.delete();
+    endtask
+
+    // ------------------------------------------------------------ directives
+    task automatic read_table(string tokens[$]);
+      int states;
+      int inputs;
+      int outputs;
+      int next_tab[];
+      int out_tab[];
+      bit seen[];
+      string entry[$];
+      need(tokens, 4);
+      states  = dec(tokens[1]);
+      inputs  = dec(tokens[2]);
+      outputs = dec(tokens[3]);
+      if (states < 1 || inputs < 1 || outputs < 1) fail("empty table");
+      next_tab = new[states * inputs];
+      out_tab = new[states * inputs];
+      seen = new[states * inputs];
+      for (int i = 0; i < states * inputs; i++) begin
+        int state;
+        int x;
+        if (!next_tokens(entry)) fail("end of file inside a table");
+        if (entry[0] != "t") fail("table needs exactly states*inputs t lines");
+        need(entry, 5);
+        state = dec(entry[1]);
+        x = dec(entry[2]);
+        if (state >= states || x >= inputs || dec(entry[3]) >= states || dec(entry[4]) >= outputs)
+          fail("t entry outside the table");
+        if (seen[state*inputs+x]) fail("t entry given twice");
+        seen[state*inputs+x] = 1;
+        next_tab[state*inputs+x] = dec(entry[3]);
+        out_tab[state*inputs+x] = dec(entry[4]);
+      end
+      drain();
+      target.set_table(states, inputs, outputs, next_tab, out_tab);
+    endtask
+
+    task automatic directive(string tokens[$], ref bit finished);
+      string op;
+      op = tokens[0];
+      case (op)
+        "table": read_table(tokens);
+        "t": fail("t line outside a table");
+        "init": begin
+          need(tokens, 2);
+          drain();
+          target.set_state(dec(tokens[1]));
+        end
+        "latency": begin
+          need(tokens, 3);
+          target.set_latency(dec(tokens[1]), dec(tokens[2]));
+        end
+        "xstall": begin
+          need(tokens, 2);
+          target.xstall_percent = dec(tokens[1]);
+        end
+        "resstall": begin
+          need(tokens, 2);
+          monitor.resstall_percent = dec(tokens[1]);
+        end
+        "mute": begin
+          need(tokens, 2);
+          target.mute_left = dec(tokens[1]);
+        end
+        "illegal": begin
+          need(tokens, 3);
+          if (dec(tokens[1]) >= (1 << Y_W)) fail("illegal value does not fit y_data");
+          target.illegal_value = dec(tokens[1]);
+          target.illegal_left  = dec(tokens[2]);
+        end
+        "cmd": begin
+          need(tokens, 2);
+          send_cmd(hex(tokens[1]));
+        end
+        "expect": begin
+          int src;
+          logic [31:0] word;
+          need(tokens, 3);
+          src  = src_from_name(tokens[1]);
+          word = hex(tokens[2]);
+          if (src < 0) fail($sformatf("unknown source '%s'", tokens[1]));
+          if (word_source(word) != src)
+            fail($sformatf(
+                 "word %08h (%s) does not come from source %s", word, word_str(word), tokens[1]));
+          sb.add(src, word);
+        end
+        "wait": begin
+          int src;
+          need(tokens, 3);
+          src = src_from_name(tokens[1]);
+          if (src < 0) fail($sformatf("unknown source '%s'", tokens[1]));
+          wait_words(src, dec(tokens[2]));
+        end
+        "drain": begin
+          need(tokens, 1);
+          drain();
+        end
+        "latency_check": begin
+          need(tokens, 1);
+          monitor.latency_on = 1;
+        end
+        "reset": begin
+          need(tokens, 2);
+          apply_reset(dec(tokens[1]));
+        end
+        "linsys": begin
+          need(tokens, 4);
+          lin.define(dec(tokens[1]), dec(tokens[2]), dec(tokens[3]));
+        end
+        "A", "B", "C", "D": begin
+          need(tokens, 2);
+          lin.add_row(op, tokens[1]);
+        end
+        "linstate": begin
+          need(tokens, 2);
+          lin.set_state(tokens[1]);
+        end
+        "lin_rows": begin
+          logic [WIN_BITS-1:0] rows[L];
+          need(tokens, 2 + L);
+          foreach (rows[i]) begin
+            logic [31:0] mask;
+            mask = hex(tokens[2+i]);
+            if ((mask >> WIN_BITS) != 0) fail("lin_rows mask wider than M*K_MAX");
+            rows[i] = mask[WIN_BITS-1:0];
+          end
+          recon.set_case_rows(dec(tokens[1]), rows);
+        end
+        "linrun": begin
+          need(tokens, 3);
+          lin_wait();
+          lin_run(dec(tokens[1]), dec(tokens[2]));
+        end
+        "linseq": begin
+          if (tokens.size() < 2) fail("linseq needs at least one input");
+          lin_wait();
+          lin_seq(tokens);
+        end
+        "linfault": begin
+          logic [31:0] mask;
+          need(tokens, 3);
+          mask = hex(tokens[2]);
+          if ((mask >> M) != 0) fail("linfault mask wider than M");
+          lin_faults[dec(tokens[1])] = mask[M-1:0];
+        end
+        // Bench-only directives for the hand-written cases (marked in tb/README.rst).
+        "lin_calc": begin
+          need(tokens, 2);
+          recon.hand_words.push_back(hex(tokens[1]));
+        end
+        "at_response": begin
+          int unsigned base;
+          int unsigned waited;
+          need(tokens, 2);
+          base   = target.responses_sent;
+          waited = 0;
+          while (!(target.y_valid_next && target.responses_sent + 1 == base + dec(
+              tokens[1]
+          )))
+          wait_until_done("at_response", waited);
+          response_sync  = 1;
+          response_cycle = sync.cycle + 1;
+        end
+        "xdelay": begin
+          need(tokens, 2);
+          if (dec(tokens[1]) < 1) fail("xdelay needs at least 1");
+          target.x_delay = dec(tokens[1]);
+          target.x_valid_cycles = 0;
+        end
+        "spurious": begin
+          need(tokens, 2);
+          if (dec(tokens[1]) >= (1 << Y_W)) fail("spurious value does not fit y_data");
+          target.add_spurious(dec(tokens[1]), sync.cycle);
+        end
+        "linbg": begin
+          need(tokens, 3);
+          lin_start(dec(tokens[1]), dec(tokens[2]));
+        end
+        "linwait": begin
+          need(tokens, 1);
+          lin_wait();
+        end
+        "idle": begin
+          need(tokens, 2);
+          repeat (dec(tokens[1])) next_cycle();
+        end
+        "end": begin
+          need(tokens, 1);
+          drain();
+          finished = 1;
+        end
+        default: fail($sformatf("unknown directive '%s'", op));
+      endcase
+    endtask
+
+    task automatic run_case(string path);
+      string tokens[$];
+      bit finished;
+      int slash;
+      case_path = path;
+      case_name = path;
+      slash = -1;
+      for (int i = 0; i < path.len(); i++) if (path[i] == "/") slash = i;
+      case_name = path.substr(slash + 1, path.len() - 1);
+      if (case_name.len() > 5 && case_name.substr(
+              case_name.len() - 5, case_name.len() - 1
+          ) == ".case")
+        case_name = case_name.substr(0, case_name.len() - 6);
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open case file '%s'", path);
+      finished = 0;
+      while (!finished) begin
+        if (!next_tokens(tokens)) $fatal(1, "%s: ends without 'end'", path);
+        directive(tokens, finished);
+      end
+      $fclose(fd);
+      if (sb.outstanding() != 0)
+        $fatal(1, "%s: expectations left at end: %s", path, sb.pending_str());
+      if (recon.hand_words.size() != 0)
+        $fatal(1, "%s: %0d lin_calc words never computed", path, recon.hand_words.size());
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,336 @@
+// tb_lin_recon_pkg: the bench's own implementation of lin_chk's behaviour as the specification
+// states it (records, checked flag, mismatch, lin_alarm, the single LIN_MISMATCH report), fed
+// from the pins; its expected records are compared with lin_rec_* cycle by cycle. The commit
+// cycle follows from the cmd port (SET_LIN taken in cycle e commits at the end of e+1), so
+// every record is checked strictly, including those right after a SET_LIN.
+package tb_lin_recon_pkg;
+  import twig_seq_pkg::*;
+  import tb_common_pkg::*;
+  import tb_scoreboard_pkg::*;
+
+  localparam int WIN_BITS = M * K_MAX;
+  localparam int SAMPLE_MAX = (1 << R_SAMPLE_W) - 1;
+
+  class tb_lin_recon;
+    tb_scoreboard sb;
+
+    // Rows the case says lin_chk must use at the next commit (lin_rows), cross-checked against
+    // the rows decoded from the SET_LIN_ROW words taken on cmd.
+    bit case_rows_given;
+    int case_k;
+    logic [WIN_BITS-1:0] case_rows[L];
+    logic [WIN_BITS-1:0] staged_rows[L];
+
+    int active_k;
+    logic [WIN_BITS-1:0] active_rows[L];
+    bit commit_pending;
+    longint unsigned commit_cycle;
+    int commit_k;
+
+    // Samples since the last commit, and the last K_MAX samples (newest last).
+    int unsigned since_commit;
+    logic [M-1:0] y_hist[$];
+    logic [L-1:0] u_hist[$];
+    longint unsigned cycle_hist[$];
+    bit alarm;
+    bit reported;
+
+    // Record and alarm due in the next cycle.
+    bit exp_valid;
+    bit exp_checked;
+    bit exp_mismatch;
+    logic [L-1:0] exp_u;
+    bit exp_alarm;
+    longint unsigned exp_fault_cycle;
+    bit exp_consecutive;
+    bit first_mismatch_now;
+
+    // Hand-derived words the bench's own reconstruction must produce (lin_calc).
+    logic [31:0] hand_words[$];
+
+    // Figures reported at the end.
+    int unsigned records;
+    int unsigned checked_records;
+    int unsigned mismatches;
+    int unsigned reports;
+    int unsigned reports_dropped;
+    int unsigned commits;
+    int worst_delay[int];  // per k: cycles from the faulty sample to its flagged record
+    int unchecked_after_commit;
+    bit counting_unchecked;
+
+    function new(tb_scoreboard sb);
+      this.sb = sb;
+      case_rows_given = 0;
+      records = 0;
+      checked_records = 0;
+      mismatches = 0;
+      reports = 0;
+      reports_dropped = 0;
+      commits = 0;
+      reset_state();
+    endfunction
+
+    function void reset_state();
+      active_k = 0;
+      foreach (active_rows[i]) active_rows[i] = '0;
+      foreach (staged_rows[i]) staged_rows[i] = '0;
+      commit_pending = 0;
+      since_commit   = 0;
+      y_hist.delete();
+      u_hist.delete();
+      cycle_hist.delete();
+      alarm = 0;
+      reported = 0;
+      exp_valid = 0;
+      exp_checked = 0;
+      exp_mismatch = 0;
+      exp_u = '0;
+      exp_alarm = 0;
+      counting_unchecked = 0;
+    endfunction
+
+    function void set_case_rows(int k, logic [WIN_BITS-1:0] rows[L]);
+      if (k < 0 || k > K_MAX) $fatal(1, "lin_rows: k=%0d outside 0..%0d", k, K_MAX);
+      case_k = k;
+      case_rows = rows;
+      case_rows_given = 1;
+    endfunction
+
+    function logic [WIN_BITS-1:0] used_bits(int k);
+      return (WIN_BITS'(1) << (k * M)) - 1;
+    endfunction
+
+    function void commit(longint unsigned cycle);
+      if (case_rows_given) begin
+        if (case_k != commit_k)
+          $fatal(
+              1, "[cycle %0d] lin: SET_LIN k=%0d but lin_rows says k=%0d", cycle, commit_k, case_k
+          );
+        for (int i = 0; i < L; i++)
+        if (((case_rows[i] ^ staged_rows[i]) & used_bits(commit_k)) != 0)
+          $fatal(
+              1,
+              "[cycle %0d] lin: row %0d staged by SET_LIN_ROW is %06h, lin_rows says %06h",
+              cycle,
+              i,
+              staged_rows[i],
+              case_rows[i]
+          );
+        case_rows_given = 0;
+      end
+      active_k = commit_k;
+      active_rows = staged_rows;
+      since_commit = 0;
+      alarm = 0;
+      reported = 0;
+      commits++;
+      unchecked_after_commit = 0;
+      counting_unchecked = (commit_k > 0);
+      $display("[cycle %0d] lin: commit k=%0d takes effect", cycle, commit_k);
+    endfunction
+
+    // Compares the record and alarm seen in cycle `cycle` with what is due.
+    function void check_record(pins_t pins, longint unsigned cycle);
+      if (pins.lin_rec_valid !== exp_valid)
+        $fatal(
+            1,
+            "[cycle %0d] lin_rec_valid=%0d, expected %0d (one record per sample, in the next cycle)",
+            cycle,
+            pins.lin_rec_valid,
+            exp_valid
+        );
+      if (exp_valid) begin
+        if (pins.lin_rec_checked !== exp_checked)
+          $fatal(
+              1,
+              "[cycle %0d] lin_rec_checked=%0d, expected %0d (k=%0d, sample %0d since commit)",
+              cycle,
+              pins.lin_rec_checked,
+              exp_checked,
+              active_k,
+              since_commit
+          );
+        if (pins.lin_rec_mismatch !== exp_mismatch)
+          $fatal(
+              1,
+              "[cycle %0d] lin_rec_mismatch=%0d, expected %0d (reconstructed u=%b)",
+              cycle,
+              pins.lin_rec_mismatch,
+              exp_mismatch,
+              exp_u
+          );
+        if (exp_checked && pins.lin_rec_u !== exp_u)
+          $fatal(1, "[cycle %0d] lin_rec_u=%b, expected %b", cycle, pins.lin_rec_u, exp_u);
+        if (exp_mismatch) begin
+          int delay;
+          delay = int'(cycle - exp_fault_cycle);
+          // The k+1 target holds for samples every cycle.
+          if (exp_consecutive && delay > active_k + 1)
+            $fatal(
+                1,
+                "[cycle %0d] lin: mismatch flagged %0d cycles after its sample, k+1=%0d",
+                cycle,
+                delay,
+                active_k + 1
+            );
+          if (!worst_delay.exists(active_k) || delay > worst_delay[active_k])
+            worst_delay[active_k] = delay;
+        end
+      end
+      if (pins.lin_alarm !== exp_alarm)
+        $fatal(1, "[cycle %0d] lin_alarm=%0d, expected %0d", cycle, pins.lin_alarm, exp_alarm);
+    endfunction
+
+    function void take_sample(pins_t pins, longint unsigned cycle);
+      logic [L-1:0] rec;
+      logic [L-1:0] applied;
+      int base;
+      bit checked;
+      y_hist.push_back(pins.lin_y);
+      u_hist.push_back(pins.lin_u);
+      cycle_hist.push_back(cycle);
+      if (y_hist.size() > K_MAX) begin
+        void'(y_hist.pop_front());
+        void'(u_hist.pop_front());
+        void'(cycle_hist.pop_front());
+      end
+      if (since_commit < 32'hFFFF_FFFF) since_commit++;
+      checked = (active_k >= 1) && (since_commit >= active_k);
+      rec = '0;
+      applied = '0;
+      if (checked) begin
+        // Window position d holds the sample k-1-d samples back; position 0 is the oldest.
+        base = y_hist.size() - active_k;
+        for (int i = 0; i < L; i++)
+        for (int d = 0; d < active_k; d++)
+        for (int j = 0; j < M; j++) if (active_rows[i][d*M+j]) rec[i] ^= y_hist[base+d][j];
+        applied = u_hist[base];
+        exp_fault_cycle = cycle_hist[base];
+        exp_consecutive = (cycle - cycle_hist[base]) == longint'(active_k - 1);
+        checked_records++;
+      end
+      records++;
+      if (counting_unchecked) begin
+        if (checked) begin
+          if (unchecked_after_commit != active_k - 1)
+            $fatal(
+                1,
+                "[cycle %0d] lin: bench counted %0d unchecked records after the commit",
+                cycle,
+                unchecked_after_commit
+            );
+          counting_unchecked = 0;
+        end else unchecked_after_commit++;
+      end
+      exp_valid = 1;
+      exp_checked = checked;
+      exp_mismatch = checked && (rec != applied);
+      exp_u = rec;
+      if (exp_mismatch) begin
+        mismatches++;
+        if (!reported) begin
+          int unsigned index;
+          logic [31:0] word;
+          reported = 1;
+          alarm = 1;
+          first_mismatch_now = 1;
+          index = since_commit - active_k;
+          if (index > SAMPLE_MAX) index = SAMPLE_MAX;
+          word = make_lin_verdict(R_SAMPLE_W'(index), R_BITS_W'(applied ^ rec));
+          if (hand_words.size() > 0) begin
+            if (hand_words[0] !== word)
+              $fatal(
+                  1,
+                  "[cycle %0d] lin: bench reconstruction gives %08h, lin_calc says %08h",
+                  cycle,
+                  word,
+                  hand_words[0]
+              );
+            void'(hand_words.pop_front());
+          end
+          // lin_chk holds one report: if the previous one is still waiting for res_tx past
+          // this edge, the new first mismatch is only counted.
+          if (pins.lin_word_valid && !pins.lin_word_ready) begin
+            reports_dropped++;
+            $display("[cycle %0d] lin: report %08h not queued, previous one still pending", cycle,
+                     word);
+          end else begin
+            reports++;
+            sb.add(SRC_LIN, word);
+          end
+        end
+      end
+    endfunction
+
+    // Decodes the lin_chk commands among the words taken on cmd (fields per the command table;
+    // a word failing its range check is dropped by cmd_rx and changes nothing).
+    function void cmd_taken(logic [31:0] word, longint unsigned cycle);
+      int row;
+      int k;
+      case (word[31:28])
+        OPC_SET_LIN_ROW: begin
+          row = int'(word[26:24]);
+          if (row < L && (word[23:0] >> WIN_BITS) == 0) staged_rows[row] = word[WIN_BITS-1:0];
+        end
+        OPC_SET_LIN: begin
+          k = int'(word[3:0]);
+          if (k <= K_MAX) begin
+            // The strobe reaches lin_chk in the cycle after the word is taken and commits at
+            // the end of that cycle (specification, "Command flow").
+            commit_pending = 1;
+            commit_cycle = cycle + 1;
+            commit_k = k;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // One cycle of the pins, in order: check what is visible now, take this cycle's sample
+    // with the configuration in force, apply a commit whose strobe is in this cycle, decode
+    // this cycle's command word.
+    function void tick(pins_t pins, longint unsigned cycle);
+      if (!pins.rst_n) begin
+        reset_state();
+        return;
+      end
+      check_record(pins, cycle);
+      exp_valid = 0;
+      first_mismatch_now = 0;
+      if (pins.lin_valid) take_sample(pins, cycle);
+      if (commit_pending && commit_cycle == cycle) begin
+        // A first mismatch on the sample of the commit cycle would raise lin_alarm at the very
+        // edge the commit clears it: the specification gives no single reading of that.
+        if (first_mismatch_now)
+          $fatal(
+              1,
+              "[cycle %0d] lin: first mismatch on the sample of the commit cycle (ambiguous)",
+              cycle
+          );
+        commit_pending = 0;
+        commit(cycle);
+      end
+      exp_alarm = alarm;
+      if (pins.cmd_valid && pins.cmd_ready) cmd_taken(pins.cmd_data, cycle);
+    endfunction
+
+    function bit idle();
+      return !commit_pending;
+    endfunction
+
+    function void report();
+      $display(
+          "lin: %0d records, %0d checked, %0d mismatches, %0d reports, %0d not queued, %0d commits",
+          records, checked_records, mismatches, reports, reports_dropped, commits);
+      foreach (worst_delay[k])
+      $display(
+          "lin: k=%0d worst mismatch flagged %0d cycles after its sample (target k+1 = %0d)",
+          k,
+          worst_delay[k],
+          k + 1
+      );
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,40 @@
+// tb_twig_seq_if: the top-level pins of twig_seq plus two word-stream probes, shared by the
+// bench's drivers and monitors through a virtual interface.
+interface tb_twig_seq_if #(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int M   = 4,
+    parameter int L   = 2
+) (
+    input logic clk
+);
+  logic rst_n;
+  logic cmd_valid;
+  logic cmd_ready;
+  logic [31:0] cmd_data;
+  logic res_valid;
+  logic res_ready;
+  logic [31:0] res_data;
+  logic x_valid;
+  logic x_ready;
+  logic [X_W-1:0] x_data;
+  logic y_valid;
+  logic y_ready;
+  logic [Y_W-1:0] y_data;
+  logic lin_valid;
+  logic [L-1:0] lin_u;
+  logic [M-1:0] lin_y;
+  logic lin_rec_valid;
+  logic [L-1:0] lin_rec_u;
+  logic lin_rec_checked;
+  logic lin_rec_mismatch;
+  logic lin_alarm;
+  logic busy;
+  // Probes of the walker's and lin_chk's word streams into res_tx (for the verdict-to-next-x
+  // gap and lin_chk's single pending report); every other check uses the pins only.
+  logic walk_valid;
+  logic walk_ready;
+  logic [31:0] walk_data;
+  logic lin_word_valid;
+  logic lin_word_ready;
+endinterface
