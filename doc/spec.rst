@@ -515,6 +515,13 @@ sync node too), then selects the branch (branch 0 at a sync node). For
 CHILD, the child's lookup, weight and budget check happen in the cycle the
 response is accepted, and the child's x is valid in the next cycle.
 
+The walker does not rely on VALIDATE for its own safety. A CHILD branch
+naming a node at or above NODES, an unused node, or a node not above the
+current one ends the experiment with NO_MATCH at the current node, as an
+unused root ends it with NO_MATCH at node 0. Node indices therefore rise
+along every path and an experiment applies at most NODES symbols, whatever
+the bank holds.
+
 ``y_ready`` is high out of reset. A response arriving while no experiment
 waits for one (idle, holding a verdict, waiting for ``x_ready``, or in the
 cycle x is taken) is dropped and counted as stray.
