@@ -22,7 +22,7 @@ VFLAGS_LINT := --lint-only -Wall
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
 tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 
-.PHONY: all lint test elab venv cases test_model clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
+.PHONY: all lint test elab venv cases test_model pnr clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
 
 all: lint test elab
 
@@ -36,7 +36,7 @@ $(VENV)/.stamp: model/requirements.txt
 lint:
 	$(VERILATOR) $(VFLAGS_LINT) -f rtl/twig_seq.f --top-module twig_seq
 	$(SLANG) --quiet -f rtl/twig_seq.f --top twig_seq
-	$(VERIBLE_FORMAT) --verify $(SV_SOURCES)
+	$(VERIBLE_FORMAT) --inplace --verify $(SV_SOURCES)
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang; check -assert fails on undriven and multiply
@@ -93,3 +93,11 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- pnr (outside CI)
+# The stock OpenROAD flow on sky130hd from syn/config.mk; results under $(BUILD)/pnr.
+NUM_CORES ?= $(shell nproc)
+pnr:
+	mkdir -p $(BUILD)/pnr
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(NUM_CORES)
