@@ -55,7 +55,12 @@ package tb_lin_recon_pkg;
     int unsigned reports;
     int unsigned reports_dropped;
     int unsigned commits;
-    int worst_delay[int];  // per k: cycles from the faulty sample to its flagged record
+    // Per k: cycles from the faulty sample to its flagged record, with samples every cycle
+    // (where the k+1 target applies) and with gaps in the window (no target).
+    int worst_delay[int];
+    int worst_delay_gaps[int];
+    int unchecked_seen[int];  // per k: unchecked records counted after the last commit
+    int flushes_seen[int];  // per k: commits whose flush was counted to its first checked record
     int unchecked_after_commit;
     bit counting_unchecked;
 
@@ -174,8 +179,14 @@ package tb_lin_recon_pkg;
                 delay,
                 active_k + 1
             );
-          if (!worst_delay.exists(active_k) || delay > worst_delay[active_k])
-            worst_delay[active_k] = delay;
+          if (exp_consecutive) begin
+            if (!worst_delay.exists(active_k) || delay > worst_delay[active_k])
+              worst_delay[active_k] = delay;
+          end else if (!worst_delay_gaps.exists(
+                  active_k
+              ) || delay > worst_delay_gaps[active_k]) begin
+            worst_delay_gaps[active_k] = delay;
+          end
         end
       end
       if (pins.lin_alarm !== exp_alarm)
@@ -221,6 +232,9 @@ package tb_lin_recon_pkg;
                 unchecked_after_commit
             );
           counting_unchecked = 0;
+          unchecked_seen[active_k] = unchecked_after_commit;
+          if (!flushes_seen.exists(active_k)) flushes_seen[active_k] = 0;
+          flushes_seen[active_k]++;
         end else unchecked_after_commit++;
       end
       exp_valid = 1;
@@ -323,12 +337,26 @@ package tb_lin_recon_pkg;
       $display(
           "lin: %0d records, %0d checked, %0d mismatches, %0d reports, %0d not queued, %0d commits",
           records, checked_records, mismatches, reports, reports_dropped, commits);
+      foreach (flushes_seen[k])
+      $display(
+          "lin: k=%0d unchecked records after a commit: %0d over %0d commits (expected k-1 = %0d)",
+          k,
+          unchecked_seen[k],
+          flushes_seen[k],
+          k - 1
+      );
       foreach (worst_delay[k])
       $display(
-          "lin: k=%0d worst mismatch flagged %0d cycles after its sample (target k+1 = %0d)",
+          "lin: k=%0d worst mismatch flagged %0d cycles after its sample, samples every cycle (target k+1 = %0d)",
           k,
           worst_delay[k],
           k + 1
+      );
+      foreach (worst_delay_gaps[k])
+      $display(
+          "lin: k=%0d worst mismatch flagged %0d cycles after its sample with gaps in the window (no target)",
+          k,
+          worst_delay_gaps[k]
       );
     endfunction
   endclass
