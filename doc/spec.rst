@@ -569,7 +569,9 @@ cycle, once per sample, never stalled.
   was taken when samples come every cycle: within the k+1 cycles of the
   target.
 * The commit strobe takes effect at its edge; a sample taken in the same
-  cycle still belongs to the old configuration.
+  cycle still belongs to the old configuration. If that sample is the old
+  configuration's first mismatch, its LIN_MISMATCH verdict is still queued,
+  but the commit clears ``lin_alarm`` and the count, so the alarm stays low.
 * The first mismatch after a commit raises ``lin_alarm`` in the cycle its
   record is valid and queues one LIN_MISMATCH verdict; ``lin_alarm`` stays
   high until the next commit. Later mismatches count in the saturating
