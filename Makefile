@@ -35,7 +35,7 @@ $(VENV)/.stamp: model/requirements.txt
 # ---------------------------------------------------------------- lint
 lint:
 	$(VERILATOR) $(VFLAGS_LINT) -f rtl/twig_seq.f --top-module twig_seq
-	$(SLANG) --quiet -f rtl/twig_seq.f --top twig_seq
+	$(SLANG) --quiet -Werror -f rtl/twig_seq.f --top twig_seq
 	$(VERIBLE_FORMAT) --inplace --verify $(SV_SOURCES)
 
 # ---------------------------------------------------------------- elab

@@ -257,7 +257,7 @@ high, so a stream of them runs at one word per cycle. Nothing is reordered.
 
 cmd_rx acts on the units through registered one-cycle strobes: a command
 word taken in cycle e drives its strobe (``wr_valid``, ``run_start``,
-``abort``, ``row_wr``, ``commit``, ``start``) in cycle e+1, and the unit
+``run_abort``, ``row_wr``, ``commit``, ``start``) in cycle e+1, and the unit
 acts at the end of cycle e+1. A SET_LIN word taken in cycle e therefore
 commits at the end of cycle e+1: lin samples taken up to cycle e+1 belong to
 the old configuration, the first sample of the new one is taken in cycle

@@ -362,7 +362,7 @@ module cmd_rx
 
   assign walk.run_start = run_start_q;
   assign walk.run_count = run_count_q;
-  assign walk.abort = abort_q;
+  assign walk.run_abort = abort_q;
   assign walk.budget = budget_q;
 
   assign lin.row_wr = row_wr_q;

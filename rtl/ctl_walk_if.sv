@@ -9,7 +9,7 @@ interface ctl_walk_if #(
 
   logic run_start;  // one-cycle strobe; sent only while busy is low
   logic [RUN_W-1:0] run_count;  // number of experiments, 1 or more
-  logic abort;  // one-cycle strobe: cancel repeats not yet started
+  logic run_abort;  // one-cycle strobe (ABORT): cancel repeats not yet started
   logic [SUM_W-1:0] budget;  // live budget, taken by each experiment at its start
   logic busy;  // a RUN is in progress (registered)
   logic [1:0] state;  // WS_* code for STATUS
@@ -19,7 +19,7 @@ interface ctl_walk_if #(
   modport ctl(
       output run_start,
       output run_count,
-      output abort,
+      output run_abort,
       output budget,
       input busy,
       input state,
@@ -30,7 +30,7 @@ interface ctl_walk_if #(
   modport walker(
       input run_start,
       input run_count,
-      input abort,
+      input run_abort,
       input budget,
       output busy,
       output state,

@@ -109,7 +109,7 @@ module walker
   // issues one command per cycle, so the two strobes never coincide; run_start is given priority.
   always_comb begin
     repeats_avail = repeats_left;
-    if (ctl.abort) begin
+    if (ctl.run_abort) begin
       repeats_avail = '0;
     end
     if (ctl.run_start) begin

@@ -200,7 +200,7 @@ bind cmd_rx cmd_rx_chk u_cmd_rx_chk (
     .val_done(val.done),
     .run_start(walk.run_start),
     .walk_busy(walk.busy),
-    .abort(walk.abort),
+    .abort(walk.run_abort),
     .row_wr(lin.row_wr),
     .commit(lin.commit),
     .rep_valid(rep.valid),

@@ -331,7 +331,7 @@ bind walker walker_chk #(
     .busy(busy),
     .run_start(ctl.run_start),
     .run_count(ctl.run_count),
-    .abort(ctl.abort),
+    .abort(ctl.run_abort),
     .budget(ctl.budget),
     .ctl_busy(ctl.busy),
     .ctl_state(ctl.state),

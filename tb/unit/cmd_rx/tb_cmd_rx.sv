@@ -191,7 +191,7 @@ module tb_cmd_rx;
         cmd_ready,
         bank_if.wr_valid,
         walk_if.run_start,
-        walk_if.abort,
+        walk_if.run_abort,
         lin_if.row_wr,
         lin_if.commit,
         val_if.start,
@@ -204,7 +204,7 @@ module tb_cmd_rx;
       cmd_data = $urandom();
       rep_ready = !keep_ready;
       #1;
-      if (before_flip !== {cmd_ready, bank_if.wr_valid, walk_if.run_start, walk_if.abort,
+      if (before_flip !== {cmd_ready, bank_if.wr_valid, walk_if.run_start, walk_if.run_abort,
                            lin_if.row_wr, lin_if.commit, val_if.start, bank_if.swap_req})
         $fatal(
             1,
@@ -334,7 +334,7 @@ module tb_cmd_rx;
         walk_rep   <= walk_if.run_count - 1'b1;
         walk_remain = rnd(run_len_min, run_len_max);
       end else if (walk_busy && !freeze_env) begin
-        if (walk_if.abort) begin
+        if (walk_if.run_abort) begin
           walk_rep <= '0;
           if (walk_remain > 2) walk_remain = 2;
         end
@@ -731,7 +731,7 @@ module tb_cmd_rx;
   endfunction
 
   task automatic check_idle_outputs(string when);
-    if (bank_if.wr_valid || lin_if.row_wr || lin_if.commit || walk_if.run_start || walk_if.abort
+    if (bank_if.wr_valid || lin_if.row_wr || lin_if.commit || walk_if.run_start || walk_if.run_abort
         || val_if.start || bank_if.swap_req || rep_if.valid)
       $fatal(1, "[%0d] %s: a strobe, swap_req or rep.valid is high", cycle, when);
     if (walk_if.budget !== BUDGET_RESET || val_if.budget !== BUDGET_RESET)
@@ -889,7 +889,7 @@ module tb_cmd_rx;
               ef.budget
           );
       end
-      if (walk_if.abort) begin
+      if (walk_if.run_abort) begin
         ef = pop_effect(EF_ABORT, "abort");
         if (!ef.optional && max_seq < ef.seq) max_seq = ef.seq;
       end

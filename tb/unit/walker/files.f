@@ -1,0 +1,8 @@
+rtl/twig_seq_pkg.sv
+rtl/ctl_walk_if.sv
+rtl/walk_bank_if.sv
+rtl/word_stream_if.sv
+rtl/walker.sv
+tb/chk/stream_chk.sv
+tb/chk/walker_chk.sv
+tb/unit/walker/tb_walker.sv
