@@ -5,6 +5,7 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON3 ?= python3
 VENV := $(BUILD)/venv
 PYTHON := $(VENV)/bin/python
 
@@ -15,8 +16,11 @@ CHK_FILES := $(shell cat tb/chk/chk.f)
 SV_SOURCES := $(shell find rtl tb -name '*.sv' | sort)
 
 # Random initial state: every flop and undriven variable starts from a seeded random value.
+# A bench's test program becomes one C++ coroutine; unrolling its loops less and compiling it
+# without optimisation keeps the C++ build to seconds, and the benches run fast enough at -O0.
 VFLAGS_SIM := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --build-jobs 4 -CFLAGS -O1
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --build-jobs 4 --unroll-count 4 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VFLAGS_LINT := --lint-only -Wall
 
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
@@ -28,7 +32,7 @@ all: lint test elab
 
 venv: $(VENV)/.stamp
 $(VENV)/.stamp: model/requirements.txt
-	python3 -m venv $(VENV)
+	$(PYTHON3) -m venv $(VENV)
 	$(VENV)/bin/pip install --quiet -r model/requirements.txt
 	touch $@
 
