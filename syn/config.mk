@@ -9,5 +9,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORE_UTILIZATION = 40
 export CORNERS = slow fast
-export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
-export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
+# The sky130hd cell library's corner files, from the kit installed under PDK_ROOT.
+HD_LIB_DIR := $(firstword $(wildcard $(PDK_ROOT)/*/libs.ref/sky130_fd_sc_hd/lib))
+export SLOW_LIB_FILES = $(HD_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib
+export FAST_LIB_FILES = $(HD_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib
