@@ -103,6 +103,7 @@ module walker
   logic [W_W-1:0] x_weight;
   logic root_over_budget;
   logic child_over_budget;
+  logic enter_node;  // the node the read port addresses becomes the current one
 
   // A run_start strobe loads the RUN count (its first experiment included); ABORT drops every
   // experiment not yet started, also one that would have started in this very cycle. cmd_rx
@@ -179,6 +180,7 @@ module walker
     x_data_next = x_data_q;
     end_status_next = end_status;
     end_leaf_next = end_leaf;
+    enter_node = 1'b0;
 
     unique case (state)
       S_IDLE: begin
@@ -197,13 +199,7 @@ module walker
             end_status_next = ST_BUDGET;
             state_next = S_VERDICT;
           end else begin
-            node_sync_next = bank.rd_sync;
-            node_kind_next = bank.rd_kind;
-            node_value_next = bank.rd_value;
-            x_data_next = bank.rd_sym;
-            x_valid_next = 1'b1;
-            timer_next = TIMER_FIRST;
-            state_next = S_WAIT_X;
+            enter_node = 1'b1;
           end
         end
       end
@@ -253,13 +249,7 @@ module walker
                   end_leaf_next   = VAL_W'(child_node);
                 end else begin
                   cur_node_next = child_node;
-                  node_sync_next = bank.rd_sync;
-                  node_kind_next = bank.rd_kind;
-                  node_value_next = bank.rd_value;
-                  x_data_next = bank.rd_sym;
-                  x_valid_next = 1'b1;
-                  timer_next = TIMER_FIRST;
-                  state_next = S_WAIT_X;
+                  enter_node = 1'b1;
                 end
               end
               // NONE, and the unused kind code, end the walk without a match.
@@ -283,6 +273,18 @@ module walker
         end
       end
     endcase
+
+    // Entering a node (the root from IDLE, a child on its response): the read port addresses
+    // that node in this cycle, so its branch table is copied and its x is valid next cycle.
+    if (enter_node) begin
+      node_sync_next = bank.rd_sync;
+      node_kind_next = bank.rd_kind;
+      node_value_next = bank.rd_value;
+      x_data_next = bank.rd_sym;
+      x_valid_next = 1'b1;
+      timer_next = TIMER_FIRST;
+      state_next = S_WAIT_X;
+    end
   end
 
   // ---------------------------------------------------------------- RUN bookkeeping
