@@ -237,7 +237,7 @@ VALIDATE       checks the shadow bank; one VALIDATE report word, pass or fail
 SWAP           makes the shadow bank active at the next experiment boundary
 RUN            n experiments back to back on the active bank, one verdict each
 ABORT          cancels the repeats of the current RUN not yet started; no effect when idle
-STATUS         one STATUS report word
+STATUS         one STATUS report word, showing every earlier command's effect
 =============  ==============================================================================
 
 Command flow
