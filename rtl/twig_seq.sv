@@ -34,7 +34,8 @@ module twig_seq #(
     output logic lin_rec_checked,
     output logic lin_rec_mismatch,
     output logic lin_alarm,
-    output logic busy
+    output logic busy,
+    output logic fail
 );
 
   // Supported parameter ranges: the fixed command and result fields are sized for these.
@@ -94,8 +95,11 @@ module twig_seq #(
   ) val_bank ();
 
   ctl_val_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
       .NODES(NODES),
-      .W_W  (W_W)
+      .W_W(W_W),
+      .LABEL_W(LABEL_W)
   ) ctl_val ();
 
   ctl_walk_if #(
@@ -106,6 +110,7 @@ module twig_seq #(
 
   ctl_lin_if #(
       .M(M),
+      .L(L),
       .K_MAX(K_MAX)
   ) ctl_lin ();
 
@@ -181,6 +186,7 @@ module twig_seq #(
       .y_ready(y_ready),
       .y_data(y_data),
       .busy(busy),
+      .fail(fail),
       .ctl(ctl_walk.walker),
       .bank(walk_bank.walker),
       .verdict(walk_words.src)

@@ -23,6 +23,14 @@ package twig_seq_pkg;
   localparam logic [OPC_W-1:0] OPC_RUN = 4'hB;
   localparam logic [OPC_W-1:0] OPC_ABORT = 4'hC;
   localparam logic [OPC_W-1:0] OPC_STATUS = 4'hD;
+  localparam logic [OPC_W-1:0] OPC_READ = 4'hE;
+  localparam logic [OPC_W-1:0] OPC_EXT = 4'hF;  // page of sub-commands in F_SUB
+
+  // Sub-opcodes of OPC_EXT; the other codes of the page are unknown opcodes.
+  localparam int F_SUB_LSB = 24;
+  localparam int F_SUB_W = 4;
+  localparam logic [F_SUB_W-1:0] SUB_CLEAR_FAIL = 4'h0;
+  localparam logic [F_SUB_W-1:0] SUB_LIN_TEST = 4'h1;
 
   // Field LSBs and widths (widths are the widest the supported parameter ranges need).
   localparam int F_SYM_LSB = 8;  // SET_WEIGHT x, WR_NODE x
@@ -50,6 +58,22 @@ package twig_seq_pkg;
   localparam int F_K_W = 4;
   localparam int F_COUNT_LSB = 0;  // RUN n
   localparam int F_COUNT_W = 8;
+  localparam int F_QUIET_BIT = 12;  // RUN quiet
+  localparam int F_ACTIVE_BIT = 0;  // VALIDATE: 1 re-checks the active bank
+  localparam int F_ITEM_LSB = 21;  // READ item; READ also uses bank, row, node, y and x
+  localparam int F_ITEM_W = 3;
+  localparam int F_INJ_LSB = 0;  // LIN_TEST bits
+  localparam int F_INJ_W = 8;
+
+  // READ items.
+  localparam logic [F_ITEM_W-1:0] RD_LIN_K = 3'd0;
+  localparam logic [F_ITEM_W-1:0] RD_NODE = 3'd1;
+  localparam logic [F_ITEM_W-1:0] RD_BRANCH = 3'd2;
+  localparam logic [F_ITEM_W-1:0] RD_WEIGHT = 3'd3;
+  localparam logic [F_ITEM_W-1:0] RD_YALPHA = 3'd4;
+  localparam logic [F_ITEM_W-1:0] RD_BUDGET = 3'd5;
+  localparam logic [F_ITEM_W-1:0] RD_ROW_STAGED = 3'd6;
+  localparam logic [F_ITEM_W-1:0] RD_ROW_ACTIVE = 3'd7;
 
   // Branch kinds (WR_BRANCH kind field and tree_bank storage).
   localparam logic [1:0] KIND_NONE = 2'd0;
@@ -70,8 +94,21 @@ package twig_seq_pkg;
   // ---------------------------------------------------------------- result words
   localparam logic [1:0] RTYPE_VERDICT = 2'd0;
   localparam logic [1:0] RTYPE_ERROR = 2'd1;
-  localparam logic [1:0] RTYPE_VALIDATE = 2'd2;
+  localparam logic [1:0] RTYPE_REPORT = 2'd2;  // VALIDATE and READ reports, kind in [29:27]
   localparam logic [1:0] RTYPE_STATUS = 2'd3;
+
+  // Report kinds (RTYPE_REPORT).
+  localparam logic [2:0] RK_VALIDATE = 3'd0;
+  localparam logic [2:0] RK_NODE = 3'd1;
+  localparam logic [2:0] RK_BRANCH = 3'd2;
+  localparam logic [2:0] RK_WEIGHT = 3'd3;
+  localparam logic [2:0] RK_YALPHA = 3'd4;
+  localparam logic [2:0] RK_SCALAR = 3'd5;
+  localparam logic [2:0] RK_ROW_STAGED = 3'd6;
+  localparam logic [2:0] RK_ROW_ACTIVE = 3'd7;
+  // Items of an RK_SCALAR report.
+  localparam logic [2:0] SC_BUDGET = 3'd0;
+  localparam logic [2:0] SC_LIN_K = 3'd1;
 
   // Verdict status codes.
   localparam logic [2:0] ST_OK = 3'd0;
@@ -80,6 +117,8 @@ package twig_seq_pkg;
   localparam logic [2:0] ST_TIMEOUT = 3'd3;
   localparam logic [2:0] ST_BUDGET = 3'd4;
   localparam logic [2:0] ST_LIN_MISMATCH = 3'd5;
+  localparam logic [2:0] ST_BANK_ERROR = 3'd6;
+  localparam logic [2:0] ST_SUMMARY = 3'd7;
 
   // Error word reasons.
   localparam logic [3:0] ERR_UNKNOWN_OP = 4'd1;
@@ -88,6 +127,7 @@ package twig_seq_pkg;
   localparam logic [3:0] ERR_NOT_VALIDATED = 4'd4;
   localparam logic [3:0] ERR_BUSY = 4'd5;
   localparam logic [3:0] ERR_NO_TREE = 4'd6;
+  localparam logic [3:0] ERR_NOT_ARMED = 4'd7;
 
   // VALIDATE fail reasons.
   localparam logic [3:0] VF_NONE = 4'd0;
@@ -95,21 +135,26 @@ package twig_seq_pkg;
   localparam logic [3:0] VF_BAD_CHILD = 4'd2;
   localparam logic [3:0] VF_NO_ROOT = 4'd3;
   localparam logic [3:0] VF_OVER_BUDGET = 4'd4;
+  localparam logic [3:0] VF_PARITY = 4'd5;
+  localparam logic [3:0] VF_TABLE_PARITY = 4'd6;
 
   // Walker state as reported by STATUS.
   localparam logic [1:0] WS_IDLE = 2'd0;
   localparam logic [1:0] WS_RUNNING = 2'd1;
   localparam logic [1:0] WS_VERDICT = 2'd2;
+  localparam logic [1:0] WS_SUMMARY = 2'd3;
 
   // Result field widths (fixed; see doc/spec.rst "Result words").
   localparam int R_LEAF_W = 8;
   localparam int R_SUM_W = 13;
   localparam int R_STEPS_W = 6;
-  localparam int R_SAMPLE_W = 19;
+  localparam int R_SAMPLE_W = 18;
   localparam int R_BITS_W = 8;
   localparam int R_REPEATS_W = 8;
-  localparam int R_LINCNT_W = 7;
-  localparam int R_STRAY_W = 8;
+  localparam int R_LINCNT_W = 6;
+  localparam int R_STRAY_W = 7;
+  localparam int R_COUNT_W = 8;  // SUMMARY counts
+  localparam int R_NODE_W = 5;  // node fields of reports
 
   typedef struct packed {
     logic [1:0] rtype;
@@ -122,6 +167,16 @@ package twig_seq_pkg;
   typedef struct packed {
     logic [1:0] rtype;
     logic [2:0] status;
+    logic [R_COUNT_W-1:0] completed;
+    logic [R_COUNT_W-1:0] non_ok;
+    logic [2:0] first_status;
+    logic [R_LEAF_W-1:0] first_leaf;
+  } summary_word_t;
+
+  typedef struct packed {
+    logic [1:0] rtype;
+    logic [2:0] status;
+    logic injected;
     logic [R_SAMPLE_W-1:0] sample;
     logic [R_BITS_W-1:0] bits;
   } lin_verdict_word_t;
@@ -131,16 +186,19 @@ package twig_seq_pkg;
     logic [1:0] zero_hi;
     logic [3:0] reason;
     logic [OPC_W-1:0] opcode;
-    logic [19:0] zero_lo;
+    logic [F_SUB_W-1:0] sub;
+    logic [15:0] zero_lo;
   } error_word_t;
 
   typedef struct packed {
     logic [1:0] rtype;
+    logic [2:0] kind;
     logic pass;
-    logic zero_hi;
+    logic bank;
+    logic recheck;
     logic [3:0] reason;
-    logic [7:0] node;
-    logic [2:0] zero_lo;
+    logic [1:0] zero;
+    logic [R_NODE_W-1:0] node;
     logic [R_SUM_W-1:0] weight;
   } validate_word_t;
 
@@ -153,6 +211,8 @@ package twig_seq_pkg;
     logic [R_REPEATS_W-1:0] repeats_left;
     logic lin_armed;
     logic lin_alarm;
+    logic fail;
+    logic bank_error;
     logic [R_LINCNT_W-1:0] lin_mismatch_count;
     logic [R_STRAY_W-1:0] stray_count;
   } status_word_t;
@@ -170,36 +230,152 @@ package twig_seq_pkg;
     return word;
   endfunction
 
-  function automatic logic [CMD_W-1:0] make_lin_verdict(input logic [R_SAMPLE_W-1:0] sample,
+  function automatic logic [CMD_W-1:0] make_summary(
+      input logic [R_COUNT_W-1:0] completed, input logic [R_COUNT_W-1:0] non_ok,
+      input logic [2:0] first_status, input logic [R_LEAF_W-1:0] first_leaf);
+    summary_word_t word;
+    word.rtype = RTYPE_VERDICT;
+    word.status = ST_SUMMARY;
+    word.completed = completed;
+    word.non_ok = non_ok;
+    word.first_status = first_status;
+    word.first_leaf = first_leaf;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_lin_verdict(input logic injected,
+                                                        input logic [R_SAMPLE_W-1:0] sample,
                                                         input logic [R_BITS_W-1:0] bits);
     lin_verdict_word_t word;
-    word.rtype  = RTYPE_VERDICT;
+    word.rtype = RTYPE_VERDICT;
     word.status = ST_LIN_MISMATCH;
+    word.injected = injected;
     word.sample = sample;
-    word.bits   = bits;
+    word.bits = bits;
     return word;
   endfunction
 
   function automatic logic [CMD_W-1:0] make_error(input logic [3:0] reason,
-                                                  input logic [OPC_W-1:0] opcode);
+                                                  input logic [OPC_W-1:0] opcode,
+                                                  input logic [F_SUB_W-1:0] sub);
     error_word_t word;
     word = '0;
     word.rtype = RTYPE_ERROR;
     word.reason = reason;
     word.opcode = opcode;
+    word.sub = sub;
     return word;
   endfunction
 
-  function automatic logic [CMD_W-1:0] make_validate(input logic pass, input logic [3:0] reason,
-                                                     input logic [7:0] node,
-                                                     input logic [R_SUM_W-1:0] weight);
+  function automatic logic [CMD_W-1:0] make_validate(
+      input logic pass, input logic bank, input logic recheck, input logic [3:0] reason,
+      input logic [R_NODE_W-1:0] node, input logic [R_SUM_W-1:0] weight);
     validate_word_t word;
     word = '0;
-    word.rtype = RTYPE_VALIDATE;
+    word.rtype = RTYPE_REPORT;
+    word.kind = RK_VALIDATE;
     word.pass = pass;
+    word.bank = bank;
+    word.recheck = recheck;
     word.reason = reason;
     word.node = node;
     word.weight = weight;
+    return word;
+  endfunction
+
+  // READ reports: type, kind, then the item's fields at the positions of doc/spec.rst.
+  function automatic logic [CMD_W-1:0] make_read_node(
+      input logic bank, input logic perr, input logic [R_NODE_W-1:0] node, input logic used,
+      input logic sync, input logic [F_SYM_W-1:0] sym);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = RK_NODE;
+    word[26] = bank;
+    word[25] = perr;
+    word[F_NODE_LSB+:R_NODE_W] = node;
+    word[8] = used;
+    word[4] = sync;
+    word[3:0] = sym;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_read_branch(
+      input logic bank, input logic perr, input logic [R_NODE_W-1:0] node,
+      input logic [F_RESP_W-1:0] resp, input logic [F_KIND_W-1:0] kind,
+      input logic [F_VALUE_W-1:0] value);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = RK_BRANCH;
+    word[26] = bank;
+    word[25] = perr;
+    word[F_NODE_LSB+:R_NODE_W] = node;
+    word[F_RESP_LSB+:F_RESP_W] = resp;
+    word[F_KIND_LSB+:F_KIND_W] = kind;
+    word[F_VALUE_LSB+:F_VALUE_W] = value;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_read_weight(input logic bank, input logic perr,
+                                                        input logic [F_SYM_W-1:0] sym,
+                                                        input logic [F_WEIGHT_W-1:0] weight);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = RK_WEIGHT;
+    word[26] = bank;
+    word[25] = perr;
+    word[F_SYM_LSB+:F_SYM_W] = sym;
+    word[F_WEIGHT_LSB+:F_WEIGHT_W] = weight;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_read_yalpha(input logic bank, input logic perr,
+                                                        input logic [F_YALPHA_W-1:0] set);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = RK_YALPHA;
+    word[26] = bank;
+    word[25] = perr;
+    word[F_YALPHA_LSB+:F_YALPHA_W] = set;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_read_budget(input logic [F_BUDGET_W-1:0] budget);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = RK_SCALAR;
+    word[26:24] = SC_BUDGET;
+    word[F_BUDGET_LSB+:F_BUDGET_W] = budget;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_read_lin_k(input logic [F_INJ_W-1:0] inj_bits,
+                                                       input logic inj_armed,
+                                                       input logic [F_K_W-1:0] order_k);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = RK_SCALAR;
+    word[26:24] = SC_LIN_K;
+    word[23:16] = inj_bits;
+    word[8] = inj_armed;
+    word[F_K_LSB+:F_K_W] = order_k;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] make_read_row(input logic active,
+                                                     input logic [F_ROW_W-1:0] row,
+                                                     input logic [F_MASK_W-1:0] mask);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[31:30] = RTYPE_REPORT;
+    word[29:27] = active ? RK_ROW_ACTIVE : RK_ROW_STAGED;
+    word[F_ROW_LSB+:F_ROW_W] = row;
+    word[F_MASK_LSB+:F_MASK_W] = mask;
     return word;
   endfunction
 

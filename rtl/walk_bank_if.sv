@@ -1,5 +1,6 @@
 // walk_bank_if: walker to tree_bank. Combinational read port on the bank the walker latched at
-// experiment start, plus the handshake that lets a pending swap happen only between experiments.
+// experiment start, with the stored parity bits, plus the handshake that lets a pending swap
+// happen only between experiments and the strobe by which a parity error voids the bank.
 interface walk_bank_if #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -17,13 +18,19 @@ interface walk_bank_if #(
   logic rd_used;
   logic [X_W-1:0] rd_sym;
   logic rd_sync;
+  logic rd_hdr_par;  // even parity of {used, sync, sym}
   logic [NRESP-1:0][1:0] rd_kind;
   logic [NRESP-1:0][VAL_W-1:0] rd_value;
+  logic [NRESP-1:0] rd_br_par;  // even parity of each {kind, value}
   logic [NSYM-1:0][W_W-1:0] rd_weight;  // symbol weights of rd_bank
+  logic [NSYM-1:0] rd_weight_par;
   logic [NRESP-1:0] rd_yalpha;  // output alphabet of rd_bank
+  logic rd_yalpha_par;
   logic active_bank;  // registered pointer, latched by the walker at experiment start
+  logic active_validated;  // validated flag of the active bank: experiments start only on it
   logic swap_pending;  // a swap waits: the walker must not start an experiment this cycle
   logic walker_idle;  // between experiments, at the root, no verdict held
+  logic bank_err;  // one-cycle strobe: a parity error was found, clear rd_bank's validated flag
 
   modport walker(
       output rd_bank,
@@ -31,13 +38,19 @@ interface walk_bank_if #(
       input rd_used,
       input rd_sym,
       input rd_sync,
+      input rd_hdr_par,
       input rd_kind,
       input rd_value,
+      input rd_br_par,
       input rd_weight,
+      input rd_weight_par,
       input rd_yalpha,
+      input rd_yalpha_par,
       input active_bank,
+      input active_validated,
       input swap_pending,
-      output walker_idle
+      output walker_idle,
+      output bank_err
   );
 
   modport bank(
@@ -46,12 +59,18 @@ interface walk_bank_if #(
       output rd_used,
       output rd_sym,
       output rd_sync,
+      output rd_hdr_par,
       output rd_kind,
       output rd_value,
+      output rd_br_par,
       output rd_weight,
+      output rd_weight_par,
       output rd_yalpha,
+      output rd_yalpha_par,
       output active_bank,
+      output active_validated,
       output swap_pending,
-      input walker_idle
+      input walker_idle,
+      input bank_err
   );
 endinterface
