@@ -243,9 +243,8 @@ package twig_seq_pkg;
     return word;
   endfunction
 
-  function automatic logic [CMD_W-1:0] make_lin_verdict(input logic injected,
-                                                        input logic [R_SAMPLE_W-1:0] sample,
-                                                        input logic [R_BITS_W-1:0] bits);
+  function automatic logic [CMD_W-1:0] make_lin_verdict(
+      input logic injected, input logic [R_SAMPLE_W-1:0] sample, input logic [R_BITS_W-1:0] bits);
     lin_verdict_word_t word;
     word.rtype = RTYPE_VERDICT;
     word.status = ST_LIN_MISMATCH;
@@ -255,9 +254,8 @@ package twig_seq_pkg;
     return word;
   endfunction
 
-  function automatic logic [CMD_W-1:0] make_error(input logic [3:0] reason,
-                                                  input logic [OPC_W-1:0] opcode,
-                                                  input logic [F_SUB_W-1:0] sub);
+  function automatic logic [CMD_W-1:0] make_error(
+      input logic [3:0] reason, input logic [OPC_W-1:0] opcode, input logic [F_SUB_W-1:0] sub);
     error_word_t word;
     word = '0;
     word.rtype = RTYPE_ERROR;
@@ -353,9 +351,8 @@ package twig_seq_pkg;
     return word;
   endfunction
 
-  function automatic logic [CMD_W-1:0] make_read_lin_k(input logic [F_INJ_W-1:0] inj_bits,
-                                                       input logic inj_armed,
-                                                       input logic [F_K_W-1:0] order_k);
+  function automatic logic [CMD_W-1:0] make_read_lin_k(
+      input logic [F_INJ_W-1:0] inj_bits, input logic inj_armed, input logic [F_K_W-1:0] order_k);
     logic [CMD_W-1:0] word;
     word = '0;
     word[31:30] = RTYPE_REPORT;
@@ -367,9 +364,8 @@ package twig_seq_pkg;
     return word;
   endfunction
 
-  function automatic logic [CMD_W-1:0] make_read_row(input logic active,
-                                                     input logic [F_ROW_W-1:0] row,
-                                                     input logic [F_MASK_W-1:0] mask);
+  function automatic logic [CMD_W-1:0] make_read_row(
+      input logic active, input logic [F_ROW_W-1:0] row, input logic [F_MASK_W-1:0] mask);
     logic [CMD_W-1:0] word;
     word = '0;
     word[31:30] = RTYPE_REPORT;

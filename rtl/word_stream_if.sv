@@ -5,14 +5,6 @@ interface word_stream_if;
   logic ready;
   logic [31:0] data;
 
-  modport src(
-      output valid,
-      output data,
-      input ready
-  );
-  modport dst(
-      input valid,
-      input data,
-      output ready
-  );
+  modport src(output valid, output data, input ready);
+  modport dst(input valid, input data, output ready);
 endinterface
