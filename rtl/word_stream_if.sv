@@ -5,6 +5,14 @@ interface word_stream_if;
   logic ready;
   logic [31:0] data;
 
-  modport src(output valid, output data, input ready);
-  modport dst(input valid, input data, output ready);
+  modport src(
+      output valid,  // a word is offered
+      output data,  // held while valid and not ready
+      input ready  // the word is taken in a cycle with valid and ready
+  );
+  modport dst(
+      input valid,  // a word is offered by the source
+      input data,
+      output ready  // the sink's grant; the word moves when valid and ready are both high
+  );
 endinterface
