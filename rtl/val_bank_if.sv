@@ -25,6 +25,7 @@ interface val_bank_if #(
   logic [NSYM-1:0] rd_weight_par;
   logic [NRESP-1:0] rd_yalpha;
   logic rd_yalpha_par;
+  logic active_bank;  // registered pointer: VALIDATE resolves shadow or active from it at start
   logic set_valid;  // one-cycle strobe at the end of a pass
   logic set_bank;  // the bank the pass checked
   logic set_pass;  // pass sets the flag (shadow bank only), fail clears it
@@ -43,6 +44,7 @@ interface val_bank_if #(
       input rd_weight_par,
       input rd_yalpha,
       input rd_yalpha_par,
+      input active_bank,
       output set_valid,
       output set_bank,
       output set_pass
@@ -62,6 +64,7 @@ interface val_bank_if #(
       output rd_weight_par,
       output rd_yalpha,
       output rd_yalpha_par,
+      output active_bank,
       input set_valid,
       input set_bank,
       input set_pass
