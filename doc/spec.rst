@@ -166,20 +166,20 @@ Storage
 
 Each bank (A and B) holds:
 
-=================  ======================  =========================================
-item               size                    reset / CLEAR
-=================  ======================  =========================================
-node header        NODES x (3 + X_W)       cleared: used 0, sync 0, x 0, parity 0
+=================  ========================  =========================================
+item               size                      reset / CLEAR
+=================  ========================  =========================================
+node header        NODES x (3 + X_W)         cleared: used 0, sync 0, x 0, parity 0
                    (used, sync, x, parity)
-branch slot        NODES x 2^Y_W x         not reset; WR_NODE writes every slot of
-                   (2 + VAL_W + 1)         its node to NONE, value 0, parity 0
+branch slot        NODES x 2^Y_W x           not reset; WR_NODE writes every slot of
+                   (2 + VAL_W + 1)           its node to NONE, value 0, parity 0
                    (kind, value, parity)
-symbol weights     2^X_W x (W_W + 1)       cleared (no symbol in the alphabet)
+symbol weights     2^X_W x (W_W + 1)         cleared (no symbol in the alphabet)
                    (weight, parity)
-output alphabet    2^Y_W + 1               cleared (no legal response)
+output alphabet    2^Y_W + 1                 cleared (no legal response)
                    (set, parity)
-validated flag     1                       cleared
-=================  ======================  =========================================
+validated flag     1                         cleared
+=================  ========================  =========================================
 
 Parity. Every stored item carries one even-parity bit, computed from the
 write data when the item is written, so no write reads the bank first: the
