@@ -22,11 +22,16 @@ VFLAGS_SIM := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --build-jobs 4 --unroll-count 4 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VFLAGS_LINT := --lint-only -Wall
+# Coverage builds: line and branch points of the RTL (tb/coverage.vlt turns the benches, models
+# and checkers off, and lists every RTL exclusion with its reason) and the benches' cover points.
+COV_VLT := tb/coverage.vlt
+VFLAGS_COV := --coverage-line --coverage-user
 
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
 tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 
-.PHONY: all lint test elab venv cases test_model pnr clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
+.PHONY: all lint test elab coverage venv cases test_model pnr clean $(addprefix test_,$(TBS)) \
+	$(addprefix build_test_,$(TBS)) $(addprefix cov_,$(TBS)) $(addprefix build_cov_,$(TBS))
 
 all: lint test elab
 
@@ -58,21 +63,24 @@ elab:
 tb_flist = $(if $(filter top,$(1)),-f rtl/twig_seq.f -f tb/chk/chk.f) -f $(call tb_dir,$(1))/files.f
 tb_deps = $(if $(filter top,$(1)),$(RTL_FILES) $(CHK_FILES) rtl/twig_seq.f tb/chk/chk.f)
 
+# TB_RULES(bench, build subfolder, extra Verilator flags, target prefix): one bench's simulator
+# and the target that runs its test list. Instanced once for `test` and once for `coverage`.
 define TB_RULES
-$(BUILD)/$(1)/obj/sim: $(call tb_deps,$(1)) $(call tb_dir,$(1))/files.f \
-		$$(shell cat $(call tb_dir,$(1))/files.f 2>/dev/null)
-	mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VFLAGS_SIM) $(call tb_flist,$(1)) \
-	  --top-module $(call tb_top,$(1)) --Mdir $(BUILD)/$(1)/obj -o sim >$(BUILD)/$(1).build.log 2>&1 \
-	  || { tail -40 $(BUILD)/$(1).build.log; exit 1; }
+$(BUILD)/$(2)$(1)/obj/sim: $(call tb_deps,$(1)) $(call tb_dir,$(1))/files.f \
+		$$(shell cat $(call tb_dir,$(1))/files.f 2>/dev/null) $(if $(2),$(COV_VLT))
+	mkdir -p $(BUILD)/$(2)$(1)
+	$(VERILATOR) $(VFLAGS_SIM) $(3) $(call tb_flist,$(1)) \
+	  --top-module $(call tb_top,$(1)) --Mdir $(BUILD)/$(2)$(1)/obj -o sim \
+	  >$(BUILD)/$(2)$(1).build.log 2>&1 || { tail -40 $(BUILD)/$(2)$(1).build.log; exit 1; }
 
-build_$(1): $(BUILD)/$(1)/obj/sim
+build_$(4)$(1): $(BUILD)/$(2)$(1)/obj/sim
 
-test_$(1): $(BUILD)/$(1)/obj/sim $(if $(filter top,$(1)),cases)
-	bash tb/run_tests.sh $(BUILD)/$(1)/obj/sim $(call tb_dir,$(1))/tests.txt $(BUILD)/$(1)/logs \
-	  $(BUILD)/results.txt $(BUILD)
+$(4)$(1): $(BUILD)/$(2)$(1)/obj/sim $(if $(filter top,$(1)),cases)
+	$(if $(2),mkdir -p $(BUILD)/$(2)dat && COVERAGE_DIR=$(BUILD)/$(2)dat) bash tb/run_tests.sh $(BUILD)/$(2)$(1)/obj/sim \
+	  $(call tb_dir,$(1))/tests.txt $(BUILD)/$(2)$(1)/logs $(BUILD)/$(2)results.txt $(BUILD)
 endef
-$(foreach t,$(TBS),$(eval $(call TB_RULES,$(t))))
+$(foreach t,$(TBS),$(eval $(call TB_RULES,$(t),,,test_)))
+$(foreach t,$(TBS),$(eval $(call TB_RULES,$(t),cov/,$(COV_VLT) $(VFLAGS_COV),cov_)))
 
 cases: venv
 	$(PYTHON) -m model.gen_cases $(BUILD)/cases
@@ -94,6 +102,22 @@ test:
 	    || { echo "test: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
 	  echo "$$pass passed, $$((fail+missing)) failed, $$kfail known failing (tests/known_failing.txt)"; \
 	  [ $$fail -eq 0 ] && [ $$missing -eq 0 ]
+
+# ---------------------------------------------------------------- coverage
+# Every unit and top-level test again on coverage builds, merged; tb/cov_report.py prints the RTL's
+# line and branch figures and the cover points of doc/test_plan.rst, and fails on a miss.
+coverage:
+	rm -rf $(BUILD)/cov/dat $(BUILD)/cov/results.txt
+	mkdir -p $(BUILD)/cov/dat
+	$(MAKE) -k -j4 $(addprefix cov_,$(TBS)) || true
+	@test -s $(BUILD)/cov/results.txt || { echo "coverage: no results"; exit 1; }
+	@if grep '^FAIL ' $(BUILD)/cov/results.txt; then echo "coverage: tests failed"; exit 1; fi
+	@missing=0; for t in $(TBS); do grep -q " $$t/" $(BUILD)/cov/results.txt \
+	  || { echo "coverage: no results from $$t"; missing=1; }; done; [ $$missing -eq 0 ]
+	verilator_coverage --write $(BUILD)/cov/merged.dat $(BUILD)/cov/dat/*.dat
+	verilator_coverage --annotate $(BUILD)/cov/annotate $(BUILD)/cov/merged.dat \
+	  >$(BUILD)/cov/summary.txt
+	$(PYTHON3) tb/cov_report.py $(BUILD)/cov/summary.txt $(BUILD)/cov/merged.dat doc/test_plan.rst
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs every line "<name> <seed> <plusargs...>" of a test list against one simulator binary.
 # A test passes only on exit status 0 with a "TEST PASSED" line; anything else is a failure.
+# With COVERAGE_DIR set, each test also writes its coverage database there.
 set -u
 bin=$1 list=$2 logdir=$3 results=$4 build=$5
 known=tests/known_failing.txt
@@ -10,6 +11,9 @@ while read -r name seed args; do
   id="$(basename "$(dirname "$list")")/$name"
   log="$logdir/$name.log"
   args=${args//@BUILD@/$build}
+  if [[ -n "${COVERAGE_DIR:-}" ]]; then
+    args="$args +verilator+coverage+file+$COVERAGE_DIR/${id//\//_}.dat"
+  fi
   # shellcheck disable=SC2086
   if timeout 900 "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" $args >"$log" 2>&1 \
     && grep -q '^TEST PASSED' "$log"; then
