@@ -30,7 +30,7 @@ VFLAGS_COV := --coverage-line --coverage-user
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
 tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 
-.PHONY: all lint test elab coverage venv cases test_model pnr clean $(addprefix test_,$(TBS)) \
+.PHONY: all lint test elab coverage formal mutants venv cases test_model pnr clean $(addprefix test_,$(TBS)) \
 	$(addprefix build_test_,$(TBS)) $(addprefix cov_,$(TBS)) $(addprefix build_cov_,$(TBS))
 
 all: lint test elab
@@ -118,6 +118,40 @@ coverage:
 	verilator_coverage --annotate $(BUILD)/cov/annotate $(BUILD)/cov/merged.dat \
 	  >$(BUILD)/cov/summary.txt
 	$(PYTHON3) tb/cov_report.py $(BUILD)/cov/summary.txt $(BUILD)/cov/merged.dat doc/test_plan.rst
+
+# ---------------------------------------------------------------- formal
+# SymbiYosys proofs, one job per formal/<job>.sby, each unbounded (abc pdr or k-induction). A job
+# passes only on sby's PASS; FAIL, UNKNOWN, an error or a missing tool fails the target.
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs"; exit 1; }
+	mkdir -p $(BUILD)/formal
+	@fail=0; for job in $(FORMAL_JOBS); do \
+	  TMPDIR=/tmp timeout 1200 sby -f -d $(BUILD)/formal/$$job formal/$$job.sby \
+	    >$(BUILD)/formal/$$job.log 2>&1; \
+	  if grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$$job.log; then \
+	    echo "formal: $$job PASS ($$(grep -o 'engine_0 ([^)]*)' $(BUILD)/formal/$$job.log | head -1))"; \
+	  else echo "formal: $$job FAILED (see $(BUILD)/formal/$$job.log)"; fail=1; fi; \
+	done; [ $$fail -eq 0 ]
+
+# ---------------------------------------------------------------- mutants
+# Each deliberate fault of tb/mutants.tsv on a copy of the tree against the test named for it.
+MUTANT_TABLE := tb/mutants.tsv
+MUTANT_IDS = $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(MUTANT_TABLE))
+mutants: cases
+	rm -rf $(BUILD)/mut
+	mkdir -p $(BUILD)/mut
+	$(MAKE) -k -j4 $(addprefix mutant_,$(MUTANT_IDS)) || true
+	@sort $(BUILD)/mut/results.txt
+	@total=$$(wc -l <$(BUILD)/mut/results.txt); \
+	  killed=$$(grep -c ' KILLED ' $(BUILD)/mut/results.txt); \
+	  waived=$$(grep -c ' WAIVED ' $(BUILD)/mut/results.txt); \
+	  echo "mutants: $$killed of $$total killed, $$waived waived (table rows: $(words $(MUTANT_IDS)))"; \
+	  [ $$total -eq $(words $(MUTANT_IDS)) ] && [ $$((killed + waived)) -eq $$total ] \
+	    && [ $$waived -le 2 ]
+
+mutant_%:
+	bash tb/mutant.sh $(MUTANT_TABLE) $* $(BUILD) >>$(BUILD)/mut/results.txt
 
 clean:
 	rm -rf $(BUILD)
