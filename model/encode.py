@@ -2,24 +2,46 @@
 
 from .trees import CHILD, LEAF, NONE
 
-# Opcodes
+# Opcodes; 0xF is a page of sub-commands selected by [27:24].
 NOP, CLEAR, SET_WEIGHT, SET_YALPHA, WR_NODE, WR_BRANCH, SET_BUDGET = range(7)
-SET_LIN_ROW, SET_LIN, VALIDATE, SWAP, RUN, ABORT, STATUS = range(7, 14)
+SET_LIN_ROW, SET_LIN, VALIDATE, SWAP, RUN, ABORT, STATUS, READ, EXT = range(7, 16)
+SUB_CLEAR_FAIL, SUB_LIN_TEST = 0, 1
+
+# READ items ([23:21])
+RD_LIN_K, RD_NODE, RD_BRANCH, RD_WEIGHT, RD_YALPHA, RD_BUDGET, RD_ROW_STAGED, RD_ROW_ACTIVE = (
+    range(8))
+ITEM_NAMES = ("LIN_K", "NODE", "BRANCH", "WEIGHT", "YALPHA", "BUDGET", "ROW_STAGED",
+              "ROW_ACTIVE")
+
+# Report kinds (type 2, [29:27]) and the items of a SCALAR report
+RK_VALIDATE, RK_NODE, RK_BRANCH, RK_WEIGHT, RK_YALPHA, RK_SCALAR, RK_ROW_STAGED, RK_ROW_ACTIVE = (
+    range(8))
+SC_BUDGET, SC_LIN_K = 0, 1
 
 # Verdict status codes
-OK, NO_MATCH, ILLEGAL_Y, TIMEOUT, BUDGET, LIN_MISMATCH = range(6)
-STATUS_NAMES = ("OK", "NO_MATCH", "ILLEGAL_Y", "TIMEOUT", "BUDGET", "LIN_MISMATCH")
+OK, NO_MATCH, ILLEGAL_Y, TIMEOUT, BUDGET, LIN_MISMATCH, BANK_ERROR, SUMMARY = range(8)
+STATUS_NAMES = ("OK", "NO_MATCH", "ILLEGAL_Y", "TIMEOUT", "BUDGET", "LIN_MISMATCH",
+                "BANK_ERROR", "SUMMARY")
 
 # Error reasons
-UNKNOWN_OP, RANGE, ACTIVE_BANK, NOT_VALIDATED, BUSY, NO_TREE = range(1, 7)
+UNKNOWN_OP, RANGE, ACTIVE_BANK, NOT_VALIDATED, BUSY, NO_TREE, NOT_ARMED = range(1, 8)
+ERROR_NAMES = ("?", "UNKNOWN_OP", "RANGE", "ACTIVE_BANK", "NOT_VALIDATED", "BUSY", "NO_TREE",
+               "NOT_ARMED")
 
 # VALIDATE fail reasons
-BAD_SYMBOL, BAD_CHILD, NO_ROOT, OVER_BUDGET = range(1, 5)
+BAD_SYMBOL, BAD_CHILD, NO_ROOT, OVER_BUDGET, PARITY, TABLE_PARITY = range(1, 7)
+VALIDATE_NAMES = ("pass", "BAD_SYMBOL", "BAD_CHILD", "NO_ROOT", "OVER_BUDGET", "PARITY",
+                  "TABLE_PARITY")
 
 # Walker state in STATUS
-WS_IDLE, WS_RUNNING, WS_VERDICT = range(3)
+WS_IDLE, WS_RUNNING, WS_VERDICT, WS_SUMMARY = range(4)
 
 BANK_A, BANK_B = 0, 1
+
+# Saturation limits of result fields
+SAMPLE_MAX = (1 << 18) - 1
+LINCNT_MAX = 63
+STRAY_MAX = 127
 
 
 # ------------------------------------------------------------------ commands
@@ -65,16 +87,17 @@ def set_lin(order):
     return _word(SET_LIN, 0, order)
 
 
-def validate():
-    return _word(VALIDATE)
+def validate(active=False):
+    """VALIDATE of the shadow bank, or with active a re-check of the active bank."""
+    return _word(VALIDATE, 0, int(active))
 
 
 def swap():
     return _word(SWAP)
 
 
-def run(count):
-    return _word(RUN, 0, count)
+def run(count, quiet=False):
+    return _word(RUN, 0, (int(quiet) << 12) | count)
 
 
 def abort():
@@ -83,6 +106,20 @@ def abort():
 
 def status():
     return _word(STATUS)
+
+
+def read(item, bank=0, node=0, response=0, symbol=0, row=0):
+    """READ: [27] bank, [26:24] row, [23:21] item, [20:16] node, [15:12] y, [11:8] x."""
+    return _word(READ, bank, (row << 24) | (item << 21) | (node << 16) | (response << 12)
+                 | (symbol << 8))
+
+
+def clear_fail():
+    return _word(EXT, 0, SUB_CLEAR_FAIL << 24)
+
+
+def lin_test(bits):
+    return _word(EXT, 0, (SUB_LIN_TEST << 24) | bits)
 
 
 def tree_words(tree, bank, clear_first=True):
@@ -107,36 +144,92 @@ def tree_words(tree, bank, clear_first=True):
 # ------------------------------------------------------------------ results
 def verdict(status_code, leaf, weight_sum, steps):
     """Walker verdict: [29:27] status, [26:19] leaf, [18:6] weight_sum, [5:0] steps."""
+    assert status_code not in (LIN_MISMATCH, SUMMARY)
     assert 0 <= leaf < 256 and 0 <= weight_sum < (1 << 13) and 0 <= steps < 64
     return (status_code << 27) | (leaf << 19) | (weight_sum << 6) | steps
 
 
-def lin_verdict(sample, bits):
-    """lin_chk LIN_MISMATCH verdict: [26:8] sample (saturating), [7:0] bits."""
-    return (LIN_MISMATCH << 27) | (min(sample, (1 << 19) - 1) << 8) | bits
+def summary(completed, non_ok, first_status=0, first_leaf=0):
+    """SUMMARY of a quiet RUN: [26:19] completed, [18:11] non_ok, [10:8] fstat, [7:0] fleaf."""
+    assert 0 <= completed < 256 and 0 <= non_ok <= completed
+    if non_ok == 0:
+        first_status, first_leaf = 0, 0
+    return (SUMMARY << 27) | (completed << 19) | (non_ok << 11) | (first_status << 8) | first_leaf
 
 
-def error(reason, opcode):
-    """Error word: type 01, [27:24] reason, [23:20] opcode."""
-    return (1 << 30) | (reason << 24) | (opcode << 20)
+def lin_verdict(sample, bits, injected=False):
+    """lin_chk LIN_MISMATCH verdict: [26] IJ, [25:8] sample (saturating), [7:0] bits."""
+    return ((LIN_MISMATCH << 27) | (int(injected) << 26) | (min(sample, SAMPLE_MAX) << 8)
+            | bits)
 
 
-def validate_report(passed, reason=0, node=0, weight=0):
-    """VALIDATE report: type 10, [29] pass, [27:24] reason, [23:16] node, [12:0] weight."""
-    return (2 << 30) | (int(passed) << 29) | (reason << 24) | (node << 16) | weight
+def error(reason, opcode, sub=0):
+    """Error word: type 01, [27:24] reason, [23:20] opcode, [19:16] sub-opcode (0xF only)."""
+    return (1 << 30) | (reason << 24) | (opcode << 20) | ((sub if opcode == EXT else 0) << 16)
+
+
+def validate_report(passed, bank, recheck=False, reason=0, node=0, weight=0):
+    """VALIDATE report: type 10, kind 0, [26] P, [25] BK, [24] RC, [23:20] reason,
+    [17:13] node, [12:0] weight."""
+    return ((2 << 30) | (RK_VALIDATE << 27) | (int(passed) << 26) | (bank << 25)
+            | (int(recheck) << 24) | (reason << 20) | (node << 13) | weight)
+
+
+def _report(kind, fields):
+    return (2 << 30) | (kind << 27) | fields
+
+
+def read_node(bank, perr, node, used, sync, symbol):
+    return _report(RK_NODE, (bank << 26) | (int(perr) << 25) | (node << 16) | (int(used) << 8)
+                   | (int(sync) << 4) | symbol)
+
+
+def read_branch(bank, perr, node, response, kind, value):
+    return _report(RK_BRANCH, (bank << 26) | (int(perr) << 25) | (node << 16) | (response << 12)
+                   | (kind << 8) | value)
+
+
+def read_weight(bank, perr, symbol, weight):
+    return _report(RK_WEIGHT, (bank << 26) | (int(perr) << 25) | (symbol << 8) | weight)
+
+
+def read_yalpha(bank, perr, legal):
+    return _report(RK_YALPHA, (bank << 26) | (int(perr) << 25) | legal)
+
+
+def read_budget(budget):
+    return _report(RK_SCALAR, (SC_BUDGET << 24) | budget)
+
+
+def read_lin_k(order, armed=False, bits=0):
+    """LIN_K: [23:16] self-test bits, [8] self-test armed, [3:0] committed k."""
+    return _report(RK_SCALAR, (SC_LIN_K << 24) | ((bits if armed else 0) << 16)
+                   | (int(armed) << 8) | order)
+
+
+def read_row(active, row, mask):
+    return _report(RK_ROW_ACTIVE if active else RK_ROW_STAGED, (row << 24) | mask)
 
 
 def status_report(active_bank, valid_a, valid_b, walker_state=WS_IDLE, repeats=0,
-                  lin_armed=False, lin_alarm=False, lin_count=0, stray=0):
-    """STATUS report: type 11, AB, VA, VB, ws, repeats, LA, AL, lincnt, stray."""
+                  lin_armed=False, lin_alarm=False, lin_count=0, stray=0, fail=False,
+                  bank_error=False):
+    """STATUS report: type 11, [29] AB, [28] VA, [27] VB, [26:25] ws, [24:17] repeats, [16] LA,
+    [15] AL, [14] FL, [13] BE, [12:7] lincnt, [6:0] stray."""
     return ((3 << 30) | (active_bank << 29) | (int(valid_a) << 28) | (int(valid_b) << 27)
             | (walker_state << 25) | (repeats << 17) | (int(lin_armed) << 16)
-            | (int(lin_alarm) << 15) | (min(lin_count, 127) << 8) | min(stray, 255))
+            | (int(lin_alarm) << 15) | (int(fail) << 14) | (int(bank_error) << 13)
+            | (min(lin_count, LINCNT_MAX) << 7) | min(stray, STRAY_MAX))
 
 
 def decode_verdict(word):
     """(status, leaf, weight_sum, steps) of a verdict word."""
     return (word >> 27) & 7, (word >> 19) & 0xFF, (word >> 6) & 0x1FFF, word & 0x3F
+
+
+def decode_summary(word):
+    """(completed, non_ok, first status, first leaf) of a SUMMARY word."""
+    return (word >> 19) & 0xFF, (word >> 11) & 0xFF, (word >> 8) & 7, word & 0xFF
 
 
 def describe(word):
@@ -145,20 +238,46 @@ def describe(word):
     if kind == 0:
         code, leaf, weight_sum, steps = decode_verdict(word)
         if code == LIN_MISMATCH:
-            return f"LIN_MISMATCH sample={(word >> 8) & 0x7FFFF} bits={word & 0xFF:x}"
+            return (f"LIN_MISMATCH{' injected' if word >> 26 & 1 else ''} "
+                    f"sample={(word >> 8) & SAMPLE_MAX} bits={word & 0xFF:x}")
+        if code == SUMMARY:
+            completed, non_ok, fstat, fleaf = decode_summary(word)
+            return (f"SUMMARY completed={completed} non_ok={non_ok} "
+                    f"first={STATUS_NAMES[fstat] if non_ok else '-'} leaf={fleaf}")
         field = "leaf" if code == OK else "node"
         return f"{STATUS_NAMES[code]} {field}={leaf} sum={weight_sum} steps={steps}"
     if kind == 1:
-        names = ("?", "UNKNOWN_OP", "RANGE", "ACTIVE_BANK", "NOT_VALIDATED", "BUSY", "NO_TREE")
         reason = (word >> 24) & 0xF
-        return f"error {names[reason] if reason < 7 else reason} op={(word >> 20) & 0xF:X}"
+        opcode, sub = (word >> 20) & 0xF, (word >> 16) & 0xF
+        name = ERROR_NAMES[reason] if reason < len(ERROR_NAMES) else str(reason)
+        return f"error {name} op={opcode:X}" + (f".{sub:X}" if opcode == EXT else "")
     if kind == 2:
-        if word >> 29 & 1:
-            return f"VALIDATE pass weight={word & 0x1FFF}"
-        names = ("?", "BAD_SYMBOL", "BAD_CHILD", "NO_ROOT", "OVER_BUDGET")
-        reason = (word >> 24) & 0xF
-        return (f"VALIDATE fail {names[reason] if reason < 5 else reason} "
-                f"node={(word >> 16) & 0xFF} weight={word & 0x1FFF}")
+        report = (word >> 27) & 7
+        bank, perr = "AB"[word >> 26 & 1], " perr" if word >> 25 & 1 else ""
+        if report == RK_VALIDATE:
+            reason = (word >> 20) & 0xF
+            verdict_text = "pass" if word >> 26 & 1 else f"fail {VALIDATE_NAMES[reason]}"
+            return (f"VALIDATE {verdict_text} bank={'AB'[word >> 25 & 1]}"
+                    f"{' recheck' if word >> 24 & 1 else ''} node={(word >> 13) & 0x1F} "
+                    f"weight={word & 0x1FFF}")
+        if report == RK_NODE:
+            return (f"READ NODE {bank}{(word >> 16) & 0x1F}{perr} used={word >> 8 & 1} "
+                    f"sync={word >> 4 & 1} x={word & 0xF}")
+        if report == RK_BRANCH:
+            return (f"READ BRANCH {bank}{(word >> 16) & 0x1F}.{(word >> 12) & 0xF}{perr} "
+                    f"kind={word >> 8 & 3} value={word & 0xFF}")
+        if report == RK_WEIGHT:
+            return f"READ WEIGHT {bank} x={(word >> 8) & 0xF}{perr} w={word & 0xFF}"
+        if report == RK_YALPHA:
+            return f"READ YALPHA {bank}{perr} set={word & 0xFFFF:x}"
+        if report == RK_SCALAR:
+            if (word >> 24) & 7 == SC_BUDGET:
+                return f"READ BUDGET {word & 0xFFFF}"
+            return (f"READ LIN_K k={word & 0xF} armed={word >> 8 & 1} "
+                    f"bits={(word >> 16) & 0xFF:x}")
+        return (f"READ ROW_{'ACTIVE' if report == RK_ROW_ACTIVE else 'STAGED'} "
+                f"{(word >> 24) & 7} mask={word & 0xFFFFFF:x}")
     return (f"STATUS AB={word >> 29 & 1} VA={word >> 28 & 1} VB={word >> 27 & 1} "
             f"ws={word >> 25 & 3} rep={word >> 17 & 0xFF} LA={word >> 16 & 1} "
-            f"AL={word >> 15 & 1} lincnt={word >> 8 & 0x7F} stray={word & 0xFF}")
+            f"AL={word >> 15 & 1} FL={word >> 14 & 1} BE={word >> 13 & 1} "
+            f"lincnt={word >> 7 & 0x3F} stray={word & 0x7F}")

@@ -9,7 +9,7 @@ import numpy as np
 
 from . import encode as enc
 from . import linear, mealy, trees
-from .sequencer import Params, Sequencer, Target
+from .sequencer import ARRAYS, Params, Sequencer, Target
 from .trees import CHILD, LEAF, NONE, Node, StoredTree
 
 PARAMS = Params()
@@ -118,7 +118,7 @@ class Case:
     def status(self, lin_alarm=False, lin_count=0):
         self.drain()
         word = self.seq.status_word(lin_alarm, lin_count)
-        assert self.seq.command(enc.status()) == [word]
+        self.seq.command(enc.status())
         self.raw(f"cmd {enc.status():08X}  # STATUS")
         self.raw(f"expect c {word:08X}  # {enc.describe(word)}")
 
@@ -132,9 +132,35 @@ class Case:
             self.cmd(word)
         replies = self.cmd(enc.validate(), "VALIDATE")
         if swap:
-            assert replies[0] >> 29 & 1, "tree does not validate"
+            assert replies[0] >> 26 & 1, "tree does not validate"
             self.cmd(enc.swap(), "SWAP")
         return replies[0]
+
+    def read(self, item, note="", **fields):
+        return self.cmd(enc.read(item, **fields), note or f"READ {enc.ITEM_NAMES[item]}")
+
+    def upset(self, array, bank, indices=(), bit=0, note="", redo=False, quiet_first=True):
+        """`upset`: one stored bit flipped in the middle of the next cycle, by default once
+        everything is drained (a VALIDATE just taken must not see it). With redo the running
+        experiment is recomputed: it reaches the upset entry only after the deposit."""
+        if quiet_first and not redo:
+            self.drain()
+        self.seq.upset(array, bank, indices, bit)
+        if redo:
+            self.seq.redo_current()
+        width = ARRAYS[array][1](PARAMS)
+        operands = [bank, *indices] + ([bit] if width > 1 else [])
+        self.raw(f"upset {array} {' '.join(str(v) for v in operands)}"
+                 + (f"  # {note}" if note else ""))
+
+    def fail_pin(self):
+        """`fail`: the pin as the model has it, once everything is drained."""
+        self.drain()
+        self.raw(f"fail {int(self.seq.fail)}")
+
+    def clear_fail(self):
+        self.drain()
+        self.cmd(enc.clear_fail(), "CLEAR_FAIL")
 
     def reset(self, cycles, cut=False):
         """`reset cycles`. The bench drops outstanding expectations, so every verdict the running
@@ -353,8 +379,12 @@ def case_errors():
     case.table(single_state_machine())
     case.status()
     case.run(1)  # NO_TREE after reset
-    for word in (0xE0000000, 0xF0000000, 0xEFFFFFFF, 0xF8000001):
-        case.cmd(word, "unknown opcode")
+    # 0xE is READ and 0xF a page of sub-commands: E0000000 reads LIN_K, F0000000 is CLEAR_FAIL,
+    # EFFFFFFF reads ROW_ACTIVE of row 7 (RANGE); sub-opcodes 2..15 of 0xF are unknown.
+    for word, note in ((0xE0000000, "READ LIN_K"), (0xF0000000, "CLEAR_FAIL"),
+                       (0xEFFFFFFF, "READ row 7: RANGE"), (0xF8000001, "unknown sub-opcode 8"),
+                       (0xF2000000, "unknown sub-opcode 2"), (0xFF000000, "unknown sub-opcode F")):
+        case.cmd(word, note)
     tree = path_tree([0, 1], [3, 4, 0, 0], label=7)
     case.comment("tree into bank B, with rejected writes in between")
     for word in enc.tree_words(tree, enc.BANK_B):
@@ -568,6 +598,13 @@ def case_latency_sweep():
         chain = path_tree(symbols, [1, 2, 3, 4], label=min(length, 31), sync=length % 2 == 1)
         case.load(chain, note=f"L = {length}")
         case.run(1)
+        case.comment("quiet RUN of one OK experiment: its SUMMARY where the verdict would be")
+        case.drain()
+        case.cmd(enc.run(1, quiet=True), "RUN 1 quiet")
+        case.comment("budget one below the path: BUDGET at the last node after a CHECK cycle")
+        case.cmd(enc.set_budget(chain.heaviest_path() - 1), "SET_BUDGET path - 1")
+        case.run(1)
+        case.cmd(enc.set_budget(511), "SET_BUDGET 511")
     case.comment("L = 0: BUDGET at the root")
     case.cmd(enc.set_budget(0), "SET_BUDGET 0")
     case.run(1)
@@ -700,12 +737,565 @@ def case_customer_example():
         case.cmd(word)
     case.raw("lin_rows 2 81 22")
     replies = case.cmd(0x90000000, "VALIDATE")
-    assert replies == [0xA0000003]
+    assert replies == [0x86000003]
     case.cmd(0xA0000000, "SWAP")
     case.cmd(0xB0000010, "RUN 16")
     case.status()
     return case
 
+
+
+# ---------------------------------------------------------------- storage integrity
+# Node 0 x=0 (w 1): y0 -> node 1, y1 -> node 2; node 1 x=1 (w 2): y0 -> node 3; node 3 x=2
+# (w 3): y0 -> LEAF 5; node 2 x=3 (w 4): y0 -> LEAF 6. Against a target that always answers 0
+# every experiment walks 0, 1, 3 (OK 5, weight 6, 3 steps); node 2 and symbol 3 are never used.
+PARITY_TREE = StoredTree(
+    [Node(0, False, [(CHILD, 1), (CHILD, 2), (NONE, 0), (NONE, 0)]),
+     Node(1, False, [(CHILD, 3), (NONE, 0), (NONE, 0), (NONE, 0)]),
+     Node(3, False, [(LEAF, 6), (NONE, 0), (NONE, 0), (NONE, 0)]),
+     Node(2, True, [(LEAF, 5), (NONE, 0), (NONE, 0), (NONE, 0)])],
+    [1, 2, 3, 4], {0, 1})
+
+
+def _fault_effects(case):
+    """After a walker BANK_ERROR or a failed re-check: RUN gets NO_TREE; STATUS shows BE and
+    FL; CLEAR_FAIL clears both."""
+    case.run(1)
+    case.status()
+    case.fail_pin()
+    case.clear_fail()
+    case.status()
+    case.fail_pin()
+
+
+def case_storage_walker():
+    case = Case("storage_walker", "single-bit upsets of the active bank met by the walker")
+    case.table(single_state_machine())
+    upsets = [
+        ("node_hdr_par", (0,), 0, "root header parity"),
+        ("node_sync", (1,), 0, "node 1 header, sync bit"),
+        ("node_sym", (3,), 0, "node 3 symbol 2 -> 3 (weight 4): entered, x applied"),
+        ("node_used", (3,), 0, "node 3 marked unused: decided on, CHECK finds the header"),
+        ("branch_kind", (1, 0), 0, "node 1 branch 0 CHILD -> NONE"),
+        ("branch_value", (0, 1), 2, "node 0 branch 1 (not taken) value 2 -> 6"),
+        ("branch_par", (3, 3), 0, "node 3 branch 3 (NONE) parity"),
+        ("sym_weight", (1,), 0, "weight of x=1, 2 -> 3: node 1 entered, stored weight counted"),
+        ("sym_weight_par", (0,), 0, "weight parity of the root's symbol"),
+        ("yalpha", (), 3, "alphabet bit 3: found at the root"),
+        ("yalpha_par", (), 0, "alphabet parity"),
+    ]
+    for array, indices, bit, note in upsets:
+        case.load(PARITY_TREE, note="three-step path 0, 1, 3")
+        case.upset(array, case.seq.active, indices, bit, note)
+        case.run(3)
+        _fault_effects(case)
+    case.comment("weight of x=2 (node 3) 3 -> 11 with budget 10: over the budget, CHECK finds it")
+    case.cmd(enc.set_budget(10), "SET_BUDGET 10")
+    case.load(PARITY_TREE, note="again")
+    case.upset("sym_weight", case.seq.active, (2,), 3, "weight of x=2, bit 3")
+    case.run(3)
+    _fault_effects(case)
+    case.cmd(enc.set_budget(511), "SET_BUDGET 511")
+    case.comment("root over the budget 0: its CHECK cycle finds the weight's parity, then the")
+    case.comment("header's: BANK_ERROR at node 0 with nothing applied")
+    for array in ("sym_weight_par", "node_hdr_par"):
+        case.load(PARITY_TREE, note="again")
+        case.cmd(enc.set_budget(0), "SET_BUDGET 0")
+        case.upset(array, case.seq.active, (0,), 0, f"{array} of the root")
+        case.run(2)
+        case.cmd(enc.set_budget(511), "SET_BUDGET 511")
+        _fault_effects(case)
+    case.comment("two upsets that keep the parity good (used and parity of node 3, then of the")
+    case.comment("root): the walker sees an unused node, NO_MATCH after a CHECK cycle, no bank")
+    case.comment("error, the bank stays validated")
+    case.load(PARITY_TREE, note="again")
+    case.upset("node_used", case.seq.active, (3,), 0, "node 3 unused")
+    case.upset("node_hdr_par", case.seq.active, (3,), 0, "and its parity")
+    case.run(2)
+    case.upset("node_used", case.seq.active, (0,), 0, "root unused")
+    case.upset("node_hdr_par", case.seq.active, (0,), 0, "and its parity")
+    case.run(2)
+    case.status()
+    case.clear_fail()
+    case.comment("x never taken (x_ready low): the root's x is withdrawn, nothing applied")
+    case.load(PARITY_TREE, note="again")
+    case.upset("node_hdr_par", case.seq.active, (0,), 0, "root header parity")
+    case.xstall(100)
+    case.run(3)
+    case.drain()
+    case.xstall(0)
+    _fault_effects(case)
+    case.comment("upset during a RUN: the second experiment waits for its first response when")
+    case.comment("node 3's header flips; it ends in BANK_ERROR at node 3, repeats 3..5 cancelled")
+    case.load(PARITY_TREE, note="again")
+    case.latency(30, 30)
+    case.run(5)
+    case.wait_verdicts(len(case.seq.verdicts) + 1)
+    case.upset("node_sync", case.seq.active, (3,), 0, "node 3 sync bit", redo=True)
+    case.drain()
+    case.latency(1, 1)
+    _fault_effects(case)
+    case.comment("no false BANK_ERROR: upsets in node 2 and in the weight of x=3, which no")
+    case.comment("experiment uses, and in the shadow bank")
+    case.load(PARITY_TREE, note="again")
+    case.upset("node_sym", case.seq.active, (2,), 1, "node 2, never visited")
+    case.upset("branch_kind", case.seq.active, (2, 0), 1, "node 2 branch 0")
+    case.upset("sym_weight", case.seq.active, (3,), 2, "weight of x=3, used by node 2 only")
+    case.upset("node_used", 1 - case.seq.active, (4,), 0, "shadow bank node 4")
+    case.run(4)
+    case.status()
+    case.fail_pin()
+    case.comment("the re-check of the active bank finds the weight first (TABLE_PARITY)")
+    case.cmd(enc.validate(active=True), "VALIDATE active")
+    _fault_effects(case)
+    return case
+
+
+def case_storage_validate():
+    case = Case("storage_validate", "upsets in the shadow bank found by VALIDATE, in pass order")
+    case.table(single_state_machine())
+    case.load(PARITY_TREE, note="active tree")
+    scenarios = [
+        [("node_hdr_par", (2,), 0)],
+        [("node_sym", (20,), 1)],  # a node never written: its header is checked too
+        [("node_used", (9,), 0)],
+        [("branch_value", (3, 2), 4)],
+        [("branch_kind", (3, 3), 1)],  # a sync node's unused slot is checked as well
+        [("branch_par", (1, 1), 0), ("node_sync", (3,), 0)],  # the higher node first
+        [("node_hdr_par", (31,), 0), ("sym_weight", (2,), 1)],  # TABLE_PARITY before nodes
+        [("yalpha_par", (), 0)],
+        [("yalpha", (), 0)],
+        [("sym_weight_par", (3,), 0)],
+    ]
+    for faults in scenarios:
+        shadow = 1 - case.seq.active
+        case.load(PARITY_TREE, swap=False, note="shadow copy")
+        for array, indices, bit in faults:
+            case.upset(array, shadow, indices, bit)
+        case.cmd(enc.validate(), "VALIDATE shadow")
+        case.cmd(enc.swap(), "SWAP of the failed bank")
+        case.status()
+        case.clear_fail()
+    case.comment("the same copy without upsets passes and swaps in")
+    case.load(PARITY_TREE, note="clean copy")
+    case.run(2)
+    case.status()
+    return case
+
+
+def case_storage_recheck():
+    case = Case("storage_recheck", "re-check VALIDATE of the active bank while a RUN goes on")
+    case.table(single_state_machine())
+    case.comment("pass: the RUN goes on, the report says re-check of the active bank")
+    case.load(PARITY_TREE, note="active tree")
+    case.latency(40, 40)
+    case.run(5)
+    case.wait_verdicts(len(case.seq.verdicts) + 1)
+    case.cmd(enc.validate(active=True), "VALIDATE active during the RUN")
+    case.drain()
+    case.status()
+    case.comment("PARITY in node 2 (no experiment visits it) found by the re-check during the")
+    case.comment("third experiment: that one ends OK, the repeats not started are cancelled")
+    case.run(20)
+    case.wait_verdicts(len(case.seq.verdicts) + 2)
+    case.upset("node_hdr_par", case.seq.active, (2,), 0, "node 2 header parity",
+               quiet_first=False)
+    case.cmd(enc.validate(active=True), "VALIDATE active during the RUN")
+    case.drain()
+    _fault_effects(case)
+    case.comment("OVER_BUDGET on a re-check (budget lowered below the heaviest path): the flag")
+    case.comment("falls and the RUN stops, but no bank error: BE stays 0")
+    case.load(PARITY_TREE, note="again")
+    case.run(20)
+    case.wait_verdicts(len(case.seq.verdicts) + 1)
+    case.cmd(enc.set_budget(5), "SET_BUDGET 5")
+    case.cmd(enc.validate(active=True), "VALIDATE active during the RUN")
+    case.drain()
+    _fault_effects(case)
+    case.cmd(enc.set_budget(511), "SET_BUDGET 511")
+    case.comment("a quiet RUN cut short by a re-check: its experiments take 125 cycles (three")
+    case.comment("steps at latency 40); the re-check, taken 300 cycles after the RUN, ends within")
+    case.comment("the third, so the SUMMARY counts three, all OK")
+    case.load(PARITY_TREE, note="again")
+    case.cmd(enc.run(30, quiet=True), "RUN 30 quiet")
+    case.raw("idle 300")
+    case.seq.advance()
+    case.seq.advance()
+    case.upset("branch_par", case.seq.active, (2, 1), 0, "node 2 branch 1 parity",
+               quiet_first=False)
+    case.cmd(enc.validate(active=True), "VALIDATE active during the quiet RUN")
+    case.drain()
+    case.latency(1, 1)
+    case.status()
+    return case
+
+
+# ---------------------------------------------------------------- readback
+def case_readback():
+    rng = np.random.default_rng(5000)
+    case = Case("readback", "write-then-read of every READ item in both banks, READ during RUN")
+    case.table(single_state_machine())
+
+    def random_writes(bank, count):
+        for _ in range(count):
+            choice = int(rng.integers(0, 5))
+            if choice == 0:
+                case.cmd(enc.set_weight(bank, int(rng.integers(0, 4)), int(rng.integers(0, 16))))
+            elif choice == 1:
+                case.cmd(enc.set_yalpha(bank, int(rng.integers(0, 16))))
+            elif choice == 2:
+                case.cmd(enc.wr_node(bank, int(rng.integers(0, 32)), int(rng.integers(0, 4)),
+                                     bool(rng.integers(0, 2))))
+            else:
+                kind = int(rng.integers(0, 3))
+                value = int(rng.integers(0, 32)) if kind != NONE else int(rng.integers(0, 256))
+                case.cmd(enc.wr_branch(bank, int(rng.integers(0, 32)), int(rng.integers(0, 4)),
+                                       kind, value))
+
+    def random_reads(count):
+        for _ in range(count):
+            bank = int(rng.integers(0, 2))
+            item = int(rng.integers(0, 8))
+            # Fields an item does not use carry random bits: they must be ignored.
+            fields = dict(bank=bank, node=int(rng.integers(0, 32)),
+                          response=int(rng.integers(0, 4)), symbol=int(rng.integers(0, 4)),
+                          row=int(rng.integers(0, 2)))
+            if item in (enc.RD_LIN_K, enc.RD_BUDGET, enc.RD_NODE, enc.RD_YALPHA):
+                fields["row"] = int(rng.integers(0, 8))
+            if item == enc.RD_BRANCH and not case.seq.banks[bank].defined[fields["node"]][
+                    fields["response"]]:
+                continue
+            case.read(item, **fields)
+
+    def every_item(bank):
+        for node in range(32):
+            case.read(enc.RD_NODE, bank=bank, node=node)
+            for response in range(4):
+                if case.seq.banks[bank].defined[node][response]:
+                    case.read(enc.RD_BRANCH, bank=bank, node=node, response=response)
+        for symbol in range(4):
+            case.read(enc.RD_WEIGHT, bank=bank, symbol=symbol)
+        case.read(enc.RD_YALPHA, bank=bank)
+
+    case.comment("after reset: every header, weight and alphabet cleared, good parity")
+    every_item(0)
+    case.read(enc.RD_BUDGET)
+    case.read(enc.RD_LIN_K)
+    for row in range(2):
+        case.read(enc.RD_ROW_STAGED, row=row)
+        case.read(enc.RD_ROW_ACTIVE, row=row)
+    case.comment("random writes to the shadow bank B, read back from both banks")
+    random_writes(1, 120)
+    random_reads(150)
+    every_item(1)
+    case.comment("a valid tree into B, swapped in; random writes to A, reads of both")
+    case.load(PARITY_TREE, note="tree")
+    random_writes(0, 120)
+    random_reads(150)
+    every_item(0)
+    every_item(1)
+    case.comment("budget and lin rows: staged and active before and after commits, LIN_K")
+    for budget in (0, 1, 300, 511):
+        case.cmd(enc.set_budget(budget), f"SET_BUDGET {budget}")
+        case.read(enc.RD_BUDGET)
+    for order, masks in ((2, (0x81, 0x22)), (4, (0xF00F, 0x1234)), (1, (0xFFFF, 0x0F0F)),
+                         (3, (0xABCD, 0x8421)), (0, (0x5555, 0xAAAA))):
+        for row, mask in enumerate(masks):
+            case.cmd(enc.set_lin_row(row, mask), f"SET_LIN_ROW {row} {mask:#x}")
+            case.read(enc.RD_ROW_STAGED, row=row)
+            case.read(enc.RD_ROW_ACTIVE, row=row)
+        case.cmd(enc.set_lin(order), f"SET_LIN {order}")
+        case.raw(f"lin_rows {order} " + " ".join(f"{mask:X}" for mask in masks))
+        for row in range(2):
+            case.read(enc.RD_ROW_STAGED, row=row)
+            case.read(enc.RD_ROW_ACTIVE, row=row)
+        case.read(enc.RD_LIN_K)
+    case.cmd(enc.set_budget(511), "SET_BUDGET 511")
+    case.comment("READ of the active bank (and the shadow) while a RUN goes on: the RUN is not")
+    case.comment("disturbed")
+    case.load(PARITY_TREE, swap=False, note="shadow copy")
+    case.cmd(enc.swap(), "SWAP")
+    case.latency(3, 6)
+    case.xstall(20)
+    case.run(12)
+    for _ in range(60):
+        bank = int(rng.integers(0, 2))
+        item = int(rng.choice([enc.RD_NODE, enc.RD_BRANCH, enc.RD_WEIGHT, enc.RD_YALPHA]))
+        fields = dict(bank=bank, node=int(rng.integers(0, 4)), response=int(rng.integers(0, 4)),
+                      symbol=int(rng.integers(0, 4)))
+        if item == enc.RD_BRANCH and not case.seq.banks[bank].defined[fields["node"]][
+                fields["response"]]:
+            continue
+        case.read(item, **fields)
+    case.drain()
+    case.xstall(0)
+    case.latency(1, 1)
+    case.comment("every READ RANGE error: branch y, weight x, row; unused fields are ignored")
+    for response in range(4, 16):
+        case.cmd(enc.read(enc.RD_BRANCH, 1, 3, response), f"READ BRANCH y={response}")
+    for symbol in range(4, 16):
+        case.cmd(enc.read(enc.RD_WEIGHT, 0, symbol=symbol), f"READ WEIGHT x={symbol}")
+    for row in range(2, 8):
+        case.cmd(enc.read(enc.RD_ROW_STAGED, row=row), f"READ ROW_STAGED {row}")
+        case.cmd(enc.read(enc.RD_ROW_ACTIVE, row=row), f"READ ROW_ACTIVE {row}")
+    case.cmd(enc.read(enc.RD_NODE, 1, 3, 15, 15, 7), "READ NODE, y x row out of range: unused")
+    case.cmd(enc.read(enc.RD_YALPHA, 1, 31, 15, 15, 7), "READ YALPHA, unused fields")
+    case.cmd(enc.read(enc.RD_BUDGET, 1, 31, 15, 15, 7), "READ BUDGET, unused fields")
+    case.status()
+    return case
+
+
+# ---------------------------------------------------------------- quiet RUN and fail
+def outcome_machine():
+    """Five states stepped round by x=0, answering 0, 1, 2, 3 and nothing: against
+    OUTCOME_TREE the experiments cycle through OK, NO_MATCH, BUDGET, ILLEGAL_Y and TIMEOUT."""
+    return mealy.Mealy([[(s + 1) % 5] * 4 for s in range(5)],
+                       [[out] * 4 for out in (0, 1, 2, 3, mealy.NO_RESPONSE)], 4)
+
+
+# Root x=0 (w 1): y0 LEAF 3, y1 NONE, y2 -> node 1 (x=1, w 9; over the budget 5 set after
+# VALIDATE), y3 outside the alphabet {0, 1, 2}.
+OUTCOME_TREE = StoredTree(
+    [Node(0, False, [(LEAF, 3), (NONE, 0), (CHILD, 1), (NONE, 0)]),
+     Node(1, False, [(LEAF, 4), (LEAF, 4), (LEAF, 4), (NONE, 0)])],
+    [1, 9, 0, 0], {0, 1, 2})
+
+
+def case_quiet_run():
+    case = Case("quiet_run", "quiet RUN with every outcome, ABORT, fail and CLEAR_FAIL")
+    case.table(outcome_machine())
+    case.load(OUTCOME_TREE, note="one node, every outcome by the target's state")
+    case.cmd(enc.set_budget(5), "SET_BUDGET 5")
+    case.fail_pin()
+    for state in (0, 2):
+        case.init(state)
+        case.cmd(enc.run(255, quiet=True), "RUN 255 quiet")
+        case.drain()
+        case.status()
+        case.fail_pin()
+        case.clear_fail()
+        case.fail_pin()
+    case.comment("every experiment OK: no verdict shown, SUMMARY 5/0, fail stays low")
+    case.table(single_state_machine())
+    case.init(0)
+    case.load(path_tree([0, 1], [1, 2, 0, 0], label=7, sync=True), note="sync path")
+    for _ in range(3):
+        case.cmd(enc.run(5, quiet=True), "RUN 5 quiet")
+        case.drain()
+    case.fail_pin()
+    case.status()
+    case.comment("ABORT of a quiet RUN: the RUN ends with the running experiment, then SUMMARY")
+    case.cmd(enc.set_budget(511), "SET_BUDGET 511")
+    case.load(OUTCOME_TREE, note="outcome tree again")
+    case.cmd(enc.set_budget(5), "SET_BUDGET 5")
+    case.table(outcome_machine())
+    case.latency(20, 20)
+    case.init(0)
+    case.cmd(enc.run(200, quiet=True), "RUN 200 quiet")
+    case.wait_verdicts(len(case.seq.verdicts) + 3)
+    case.cmd(enc.abort(), "ABORT")
+    case.drain()
+    case.status()
+    case.clear_fail()
+    case.comment("a non-quiet RUN ending OK leaves fail low; NO_MATCH raises it")
+    case.latency(1, 1)
+    case.init(0)
+    case.run(1)
+    case.fail_pin()
+    case.run(1)
+    case.fail_pin()
+    case.clear_fail()
+    case.fail_pin()
+    case.comment("quiet RUN whose first experiment is a BANK_ERROR: verdict shown, SUMMARY 1/1")
+    case.init(0)
+    case.upset("node_hdr_par", case.seq.active, (0,), 0, "root header parity")
+    case.cmd(enc.run(10, quiet=True), "RUN 10 quiet")
+    case.drain()
+    _fault_effects(case)
+    return case
+
+
+# ---------------------------------------------------------------- lin_chk self-test
+def case_lin_selftest():
+    rng = np.random.default_rng(3000)
+    case = Case("lin_selftest", "LIN_TEST at k = 1..4, in a flush, with gaps, res stalled")
+    automaton = linear.random_automaton(rng, 4, PARAMS.M, PARAMS.L, 1, 1)
+    lin_directives(case, automaton)
+    case.raw("linstate 0110")
+    case.comment("disarmed after reset: NOT_ARMED; bits 0 and bits beyond L: RANGE")
+    case.cmd(enc.lin_test(1), "LIN_TEST 1 disarmed")
+    case.cmd(enc.lin_test(0), "LIN_TEST 0")
+    case.cmd(enc.lin_test(4), "LIN_TEST 4")
+    case.cmd(enc.lin_test(0x80), "LIN_TEST 0x80")
+    case.read(enc.RD_LIN_K)
+    for order in (1, 2, 3, 4):
+        masks = linear.rows_to_masks(automaton.reconstruction(order), automaton.m)
+        set_lin(case, masks, order)
+        bits = int(rng.integers(1, 4))
+        case.cmd(enc.lin_test(bits), f"LIN_TEST {bits}")
+        case.read(enc.RD_LIN_K)
+        case.comment("the first checked record carries the inversion: LIN_MISMATCH with IJ")
+        case.raw(f"linrun 40 {0 if order % 2 else 30}")
+        case.seq.lin_injection_used()
+        case.read(enc.RD_LIN_K)
+        case.status(lin_alarm=True)
+        case.comment("a second LIN_TEST replaces none (the first was used): counted, not reported")
+        case.cmd(enc.lin_test(3), "LIN_TEST 3")
+        case.raw("linrun 20 10")
+        case.seq.lin_injection_used()
+        case.status(lin_alarm=True, lin_count=1)
+    case.comment("LIN_TEST replaced before any sample, then cancelled by a commit")
+    masks = linear.rows_to_masks(automaton.reconstruction(2), automaton.m)
+    set_lin(case, masks, 2)
+    case.cmd(enc.lin_test(1), "LIN_TEST 1")
+    case.cmd(enc.lin_test(2), "LIN_TEST 2 replaces it")
+    case.read(enc.RD_LIN_K)
+    set_lin(case, masks, 2)
+    case.read(enc.RD_LIN_K)
+    case.raw("linrun 40 0")
+    case.status()
+    case.comment("during the flush: samples stream while SET_LIN 3 commits and LIN_TEST follows")
+    masks = linear.rows_to_masks(automaton.reconstruction(3), automaton.m)
+    case.raw("linbg 120 0")
+    case.raw("idle 30")
+    for row, mask in enumerate(masks):
+        case.cmd(enc.set_lin_row(row, mask), f"SET_LIN_ROW {row} {mask:#x}")
+    case.cmd(enc.set_lin(3), "SET_LIN 3")
+    case.raw(f"lin_rows 3 " + " ".join(f"{mask:X}" for mask in masks))
+    case.cmd(enc.lin_test(3), "LIN_TEST 3 in the flush")
+    case.raw("linwait")
+    case.seq.lin_injection_used()
+    case.drain()
+    case.status(lin_alarm=True)
+    case.comment("res stalled: two STATUS words fill res_tx, the injected report waits in")
+    case.comment("lin_chk; a SET_LIN then waits for it (cmd_ready low) and commits after")
+    set_lin(case, masks, 3)
+    case.resstall(100)
+    case.cmd(enc.status(), "STATUS")
+    case.cmd(enc.status(), "STATUS")
+    case.cmd(enc.lin_test(1), "LIN_TEST 1")
+    case.raw("linrun 30 0")
+    case.seq.lin_injection_used()
+    case.raw(f"lin_rows 3 " + " ".join(f"{mask:X}" for mask in masks))
+    case.cmd(enc.set_lin(3), "SET_LIN 3 while the report is held")
+    case.raw("idle 20")
+    case.resstall(0)
+    case.drain()
+    case.raw("linrun 30 0")
+    case.status()
+    case.comment("disarmed again: NOT_ARMED")
+    set_lin(case, masks, 0)
+    case.cmd(enc.lin_test(1), "LIN_TEST 1 disarmed")
+    case.read(enc.RD_LIN_K)
+    return case
+
+
+# ---------------------------------------------------------------- random release mix
+UPSET_SHAPES = [("node_used", 1), ("node_sync", 1), ("node_sym", 1), ("node_hdr_par", 1),
+                ("branch_kind", 2), ("branch_value", 2), ("branch_par", 2), ("sym_weight", 1),
+                ("sym_weight_par", 1), ("yalpha", 0), ("yalpha_par", 0)]
+
+
+def case_random_release(index):
+    """Random episodes, each drained, of everything the release added: trees swapped in, RUNs
+    shown and quiet, single-bit upsets anywhere in either bank, VALIDATE of either bank, READ
+    of every item, STATUS, CLEAR_FAIL, SET_BUDGET, LIN_TEST on a reconstructible block."""
+    rng = np.random.default_rng(6000 + index)
+    case = Case(f"random_release_{index}", "random mix of release features, upsets anywhere")
+    machine = mealy.random_mealy(rng, int(rng.integers(2, 6)), 4, 4)
+    case.table(machine)
+    case.init(0)
+    automaton = linear.random_automaton(rng, 4, PARAMS.M, PARAMS.L, 1, 1)
+    lin_directives(case, automaton)
+    case.raw("linstate 1001")
+    lin = {"alarm": False, "count": 0}
+
+    def new_tree():
+        weights = [int(w) for w in rng.integers(1, MAX_WEIGHT + 1, 4)]
+        legal = sorted(rng.choice(4, int(rng.integers(2, 5)), replace=False).tolist())
+        return trees.random_tree(rng, weights, legal, max_nodes=int(rng.integers(2, 16)))
+
+    case.load(new_tree(), note="first tree")
+    for _ in range(100):
+        action = int(rng.integers(0, 12))
+        if not case.seq.banks[case.seq.active].validated and rng.random() < 0.6:
+            action = 0  # a bank fault took the active tree out of use: load another
+        if action <= 1:
+            if not case.seq.banks[1 - case.seq.active].validated or action == 0:
+                # The budget in force may be below the tree's heaviest path: then VALIDATE
+                # fails and so does the SWAP.
+                case.drain()
+                case.load(new_tree(), swap=False, note="random tree")
+                case.cmd(enc.swap(), "SWAP")
+            else:
+                case.drain()
+                case.cmd(enc.swap(), "SWAP (rollback)")
+        elif action <= 3:
+            case.latency(*sorted(int(v) for v in rng.integers(1, 7, 2)))
+            case.resstall(int(rng.integers(0, 40)))
+            case.init(int(rng.integers(0, machine.n_states)))
+            case.run(int(rng.choice([1, 2, 5, 17, 60])), drain_first=True) if rng.random() < 0.5 \
+                else (case.drain(), case.cmd(enc.run(int(rng.choice([1, 3, 20, 100])), quiet=True),
+                                             "RUN quiet"))
+        elif action in (4, 11):
+            array, count = UPSET_SHAPES[int(rng.integers(0, len(UPSET_SHAPES)))]
+            width = ARRAYS[array][1](PARAMS)
+            size = 4 if array.startswith("sym") else PARAMS.NODES
+            # Mostly the active bank, mostly a node in use, so experiments meet the upset.
+            bank = case.seq.active if rng.random() < 0.7 else 1 - case.seq.active
+            used = [n for n in range(PARAMS.NODES) if case.seq.banks[bank].used[n]]
+            if count == 0:
+                indices = []
+            elif size == PARAMS.NODES and used and rng.random() < 0.8:
+                indices = [int(rng.choice(used))]
+            else:
+                indices = [int(rng.integers(0, size))]
+            if count == 2:
+                indices.append(int(rng.integers(0, 4)))
+            if array.startswith("branch") and not case.seq.banks[bank].defined[indices[0]][
+                    indices[1]]:
+                continue
+            case.upset(array, bank, indices, int(rng.integers(0, width)))
+        elif action == 5:
+            case.drain()
+            case.cmd(enc.validate(active=bool(rng.integers(0, 2))), "VALIDATE")
+        elif action == 6:
+            case.drain()
+            for _ in range(int(rng.integers(1, 8))):
+                item = int(rng.integers(0, 8))
+                fields = dict(bank=int(rng.integers(0, 2)), node=int(rng.integers(0, 16)),
+                              response=int(rng.integers(0, 4)), symbol=int(rng.integers(0, 4)),
+                              row=int(rng.integers(0, 2)))
+                if item == enc.RD_BRANCH and not case.seq.banks[fields["bank"]].defined[
+                        fields["node"]][fields["response"]]:
+                    continue
+                case.read(item, **fields)
+        elif action == 7:
+            case.status(lin["alarm"], lin["count"])
+            case.fail_pin()
+        elif action == 8:
+            case.clear_fail()
+            case.fail_pin()
+        elif action == 9:
+            case.drain()
+            case.cmd(enc.set_budget(int(rng.choice([511, 511, 40, 20, 8]))), "SET_BUDGET")
+        else:
+            order = int(rng.integers(1, 5))
+            if rng.random() < 0.4 or case.seq.lin_k == 0:
+                masks = linear.rows_to_masks(automaton.reconstruction(order), automaton.m)
+                set_lin(case, masks, order)
+                lin["alarm"], lin["count"] = False, 0
+            case.cmd(enc.lin_test(int(rng.integers(1, 4))), "LIN_TEST")
+            case.read(enc.RD_LIN_K)
+            case.raw(f"linrun {int(rng.integers(8, 40))} {int(rng.integers(0, 40))}")
+            case.seq.lin_injection_used()
+            if lin["alarm"]:
+                lin["count"] = min(lin["count"] + 1, enc.LINCNT_MAX)
+            lin["alarm"] = True
+    case.latency(1, 1)
+    case.resstall(0)
+    case.status(lin["alarm"], lin["count"])
+    return case
 
 CASES = [
     case_t11_sync, case_t11_homing, case_t11_diag,
@@ -714,6 +1304,10 @@ CASES = [
     case_faults, case_latency_sweep, case_lin_example,
     lambda: case_lin_random(1), lambda: case_lin_random(2), case_lin_setlin,
     case_reset_midrun, case_customer_example,
+    case_storage_walker, case_storage_validate, case_storage_recheck, case_readback,
+    case_quiet_run, case_lin_selftest,
+    lambda: case_random_release(1), lambda: case_random_release(2),
+    lambda: case_random_release(3), lambda: case_random_release(4),
 ]
 
 

@@ -4,11 +4,15 @@ alphabet": A = (S, X, Y, delta, lambda))."""
 
 import numpy as np
 
+NO_RESPONSE = -1
+
 
 class Mealy:
     """A Mealy machine with states 0..n-1, inputs 0..p-1 and outputs 0..q-1.
 
-    next_state[s, x] is delta(s, x) and output[s, x] is lambda(s, x), both NumPy arrays.
+    next_state[s, x] is delta(s, x) and output[s, x] is lambda(s, x), both NumPy arrays. An
+    output of NO_RESPONSE stands for a target that takes the symbol and never answers (the bench
+    table writes it as "m"), so a state can make an experiment time out.
     """
 
     def __init__(self, next_state, output, n_outputs=None):
@@ -39,7 +43,7 @@ class Mealy:
 
     def output_alphabet(self):
         """The set of outputs the table can give."""
-        return sorted(set(int(v) for v in np.unique(self.output)))
+        return sorted(set(int(v) for v in np.unique(self.output) if v != NO_RESPONSE))
 
     def table_lines(self):
         """The case-file table directive for this machine (tb/README.rst)."""
@@ -47,7 +51,7 @@ class Mealy:
         for state in range(self.n_states):
             for symbol in range(self.n_inputs):
                 nxt, out = self.step(state, symbol)
-                lines.append(f"t {state} {symbol} {nxt} {out}")
+                lines.append(f"t {state} {symbol} {nxt} {'m' if out == NO_RESPONSE else out}")
         return lines
 
 

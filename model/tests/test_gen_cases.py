@@ -8,10 +8,13 @@ from model import gen_cases
 NAMES = ["t11_sync", "t11_homing", "t11_diag", "random_trees_1", "random_trees_2",
          "random_trees_3", "run_repeat", "swap_during_run", "errors", "budget_edges",
          "timeout_edges", "faults", "latency_sweep", "lin_example", "lin_random_1",
-         "lin_random_2", "lin_setlin", "reset_midrun", "customer_example"]
+         "lin_random_2", "lin_setlin", "reset_midrun", "customer_example", "storage_walker",
+         "storage_validate", "storage_recheck", "readback", "quiet_run", "lin_selftest",
+         "random_release_1", "random_release_2", "random_release_3", "random_release_4"]
 DIRECTIVES = {"table", "t", "init", "latency", "xstall", "resstall", "mute", "illegal", "cmd",
               "expect", "wait", "drain", "latency_check", "reset", "linsys", "A", "B", "C", "D",
-              "linstate", "lin_rows", "linrun", "linseq", "linfault", "end"}
+              "linstate", "lin_rows", "linrun", "linseq", "linfault", "end", "upset", "fail",
+              "idle", "linbg", "linwait"}
 
 
 def test_generator(tmp_path):
@@ -27,6 +30,8 @@ def test_generator(tmp_path):
             assert tokens[0] in DIRECTIVES, tokens
             if tokens[0] in ("cmd", "expect"):
                 assert re.fullmatch(r"[0-9A-F]{8}", tokens[-1]), tokens
-        if not name.startswith("lin_"):
+        if not name.startswith("lin_") or name == "lin_selftest":
             assert any(t[0] == "expect" for t in lines), name
+        if name.startswith("storage_"):
+            assert any(t[0] == "upset" for t in lines), name
     assert len(list((tmp_path / "one").glob("*.case"))) == len(NAMES)

@@ -27,7 +27,7 @@ def loaded(tree=TREE, budget=None, target=None):
         seq.command(enc.set_budget(budget))
     for word in enc.tree_words(tree, enc.BANK_B):
         assert seq.command(word) == []
-    assert seq.command(enc.validate())[0] >> 29 & 1
+    assert seq.command(enc.validate())[0] >> 26 & 1
     assert seq.command(enc.swap()) == []
     return seq
 
@@ -59,7 +59,7 @@ def test_budget_exceeded_at_validate():
     seq.command(enc.set_budget(7))
     for word in enc.tree_words(TREE, enc.BANK_B):
         seq.command(word)
-    assert seq.command(enc.validate()) == [0x84000008]
+    assert seq.command(enc.validate()) == [0x82400008]
     assert seq.command(enc.swap()) == [enc.error(enc.NOT_VALIDATED, enc.SWAP)]
 
 
@@ -101,7 +101,7 @@ def test_timeouts_and_stray():
     seq.target.latency = (256, 256)
     assert run_one(seq, 0) == (enc.TIMEOUT, 0, 3, 1)  # response at t = 257
     assert seq.stray == 1
-    assert seq.command(enc.status()) == [enc.status_report(1, False, True, stray=1)]
+    assert seq.command(enc.status()) == [enc.status_report(1, False, True, stray=1, fail=True)]
     seq.target.latency = (250, 260)
     with pytest.raises(ValueError):
         run_one(seq, 0)
@@ -120,24 +120,24 @@ def test_validator_faults():
         return seq.command(enc.validate())[0]
 
     leaf = [(LEAF, 1), (NONE, 0), (NONE, 0), (NONE, 0)]
-    assert result([Node(2, False, leaf)]) == enc.validate_report(False, enc.BAD_SYMBOL, 0)
+    assert result([Node(2, False, leaf)]) == enc.validate_report(False, enc.BANK_B, False, enc.BAD_SYMBOL, 0)
     back = [Node(0, False, [(CHILD, 1)] + leaf[1:]), Node(0, False, [(CHILD, 1)] + leaf[1:])]
-    assert result(back) == enc.validate_report(False, enc.BAD_CHILD, 1)
+    assert result(back) == enc.validate_report(False, enc.BANK_B, False, enc.BAD_CHILD, 1)
     unused = [Node(0, False, [(CHILD, 5)] + leaf[1:])]
-    assert result(unused) == enc.validate_report(False, enc.BAD_CHILD, 0)
+    assert result(unused) == enc.validate_report(False, enc.BANK_B, False, enc.BAD_CHILD, 0)
     # The pass runs from the top node down: node 1's fault is found before node 0's.
     both = [Node(0, False, [(CHILD, 7)] + leaf[1:]), Node(2, False, leaf)]
-    assert result(both) == enc.validate_report(False, enc.BAD_SYMBOL, 1)
-    assert result([Node(0, False, leaf)], used_root=False) == enc.validate_report(False, enc.NO_ROOT)
+    assert result(both) == enc.validate_report(False, enc.BANK_B, False, enc.BAD_SYMBOL, 1)
+    assert result([Node(0, False, leaf)], used_root=False) == enc.validate_report(False, enc.BANK_B, False, enc.NO_ROOT)
     # A sync node reads branch 0 only: a bad CHILD on branch 1 is not looked at.
     sync = [Node(0, True, leaf[:1] + [(CHILD, 0), (NONE, 0), (NONE, 0)])]
-    assert result(sync) == enc.validate_report(True, 0, 0, 1)
+    assert result(sync) == enc.validate_report(True, enc.BANK_B, weight=1)
 
 
 def test_error_precedence_and_no_effect():
     seq = Sequencer()
     assert seq.command(enc.run(1)) == [enc.error(enc.NO_TREE, enc.RUN)]
-    assert seq.command(0xE0000000) == [enc.error(enc.UNKNOWN_OP, 0xE)]
+    assert seq.command(0xF2000000) == [enc.error(enc.UNKNOWN_OP, 0xF, 2)]
     assert seq.command(enc.set_weight(enc.BANK_A, 4, 1)) == [enc.error(enc.RANGE, enc.SET_WEIGHT)]
     assert seq.command(enc.set_weight(enc.BANK_A, 0, 1)) == [enc.error(enc.ACTIVE_BANK, enc.SET_WEIGHT)]
     assert seq.banks[0].weights == [0, 0, 0, 0]
@@ -170,7 +170,7 @@ def test_swap_at_the_boundary_and_rollback():
     seq.command(enc.run(3))  # first experiment on TREE runs
     for word in enc.tree_words(other, enc.BANK_A):
         assert seq.command(word) == []
-    assert seq.command(enc.validate()) == [enc.validate_report(True, 0, 0, 5)]
+    assert seq.command(enc.validate()) == [enc.validate_report(True, enc.BANK_A, weight=5)]
     seq.command(enc.swap())  # taken when the running experiment ends
     seq.drain()
     labels = [enc.decode_verdict(w)[1] for _, w in seq.verdicts]

@@ -232,4 +232,4 @@ def test_random_tree_validates():
         seq = Sequencer()
         for word in enc.tree_words(tree, enc.BANK_B):
             assert seq.command(word) == []
-        assert seq.command(enc.validate()) == [enc.validate_report(True, 0, 0, tree.heaviest_path())]
+        assert seq.command(enc.validate()) == [enc.validate_report(True, enc.BANK_B, weight=tree.heaviest_path())]

@@ -1,6 +1,7 @@
 tb/top/tb_common_pkg.sv
 tb/top/tb_twig_seq_if.sv
 tb/top/tb_scoreboard_pkg.sv
+tb/top/tb_res_order_pkg.sv
 tb/top/tb_target_pkg.sv
 tb/top/tb_lin_block_pkg.sv
 tb/top/tb_lin_recon_pkg.sv

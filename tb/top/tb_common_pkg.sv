@@ -10,6 +10,13 @@ package tb_common_pkg;
   localparam int L = 2;
   localparam int K_MAX = 4;
   localparam int TIMEOUT_CYC = 256;
+  localparam int W_W = 4;
+  localparam int LABEL_W = 5;
+  localparam int NODE_W = 5;
+  localparam int VAL_W = 5;
+  localparam int NUM_BANKS = 2;
+  localparam int NUM_RESP = 1 << Y_W;
+  localparam int NUM_SYM = 1 << X_W;
 
   // Result sources, in the order of res_tx's round robin.
   localparam int SRC_CMD = 0;
@@ -42,11 +49,16 @@ package tb_common_pkg;
     logic lin_rec_mismatch;
     logic lin_alarm;
     logic busy;
+    logic fail;
+    logic cmd_word_valid;
+    logic cmd_word_ready;
+    logic [31:0] cmd_word_data;
     logic walk_valid;
     logic walk_ready;
     logic [31:0] walk_data;
     logic lin_word_valid;
     logic lin_word_ready;
+    logic [31:0] lin_word_data;
   } pins_t;
 
   // Which source a result word comes from: type 0 with status LIN_MISMATCH is lin_chk, any
@@ -80,7 +92,8 @@ package tb_common_pkg;
       ST_TIMEOUT: return "TIMEOUT";
       ST_BUDGET: return "BUDGET";
       ST_LIN_MISMATCH: return "LIN_MISMATCH";
-      default: return "status?";
+      ST_BANK_ERROR: return "BANK_ERROR";
+      default: return "SUMMARY";
     endcase
   endfunction
 
@@ -89,7 +102,17 @@ package tb_common_pkg;
     case (word[31:30])
       RTYPE_VERDICT: begin
         if (word[29:27] == ST_LIN_MISMATCH)
-          return $sformatf("LIN_MISMATCH sample=%0d bits=%02h", word[26:8], word[7:0]);
+          return $sformatf(
+              "LIN_MISMATCH ij=%0d sample=%0d bits=%02h", word[26], word[25:8], word[7:0]
+          );
+        if (word[29:27] == ST_SUMMARY)
+          return $sformatf(
+              "SUMMARY completed=%0d non_ok=%0d fstat=%0d fleaf=%0d",
+              word[26:19],
+              word[18:11],
+              word[10:8],
+              word[7:0]
+          );
         return $sformatf(
             "%s leaf=%0d weight=%0d steps=%0d",
             status_name(
@@ -100,18 +123,24 @@ package tb_common_pkg;
             word[5:0]
         );
       end
-      RTYPE_ERROR: return $sformatf("error reason=%0d opcode=%h", word[27:24], word[23:20]);
-      RTYPE_VALIDATE:
-      return $sformatf(
-          "VALIDATE pass=%0d reason=%0d node=%0d weight=%0d",
-          word[29],
-          word[27:24],
-          word[23:16],
-          word[12:0]
-      );
+      RTYPE_ERROR:
+      return $sformatf("error reason=%0d opcode=%h sub=%h", word[27:24], word[23:20], word[19:16]);
+      RTYPE_REPORT: begin
+        if (word[29:27] == RK_VALIDATE)
+          return $sformatf(
+              "VALIDATE pass=%0d bank=%0d recheck=%0d reason=%0d node=%0d weight=%0d",
+              word[26],
+              word[25],
+              word[24],
+              word[23:20],
+              word[17:13],
+              word[12:0]
+          );
+        return $sformatf("READ report kind=%0d fields=%07h", word[29:27], word[26:0]);
+      end
       default:
       return $sformatf(
-          "STATUS AB=%0d VA=%0d VB=%0d ws=%0d repeats=%0d LA=%0d AL=%0d lincnt=%0d stray=%0d",
+          "STATUS AB=%0d VA=%0d VB=%0d ws=%0d repeats=%0d LA=%0d AL=%0d FL=%0d BE=%0d lincnt=%0d stray=%0d",
           word[29],
           word[28],
           word[27],
@@ -119,9 +148,50 @@ package tb_common_pkg;
           word[24:17],
           word[16],
           word[15],
-          word[14:8],
-          word[7:0]
+          word[14],
+          word[13],
+          word[12:7],
+          word[6:0]
       );
+    endcase
+  endfunction
+
+  // tree_bank storage arrays a case may upset (hierarchical deposit), with their index shapes.
+  typedef enum {
+    UP_NODE_USED,
+    UP_NODE_SYNC,
+    UP_NODE_SYM,
+    UP_NODE_HDR_PAR,
+    UP_BRANCH_KIND,
+    UP_BRANCH_VALUE,
+    UP_BRANCH_PAR,
+    UP_SYM_WEIGHT,
+    UP_SYM_WEIGHT_PAR,
+    UP_YALPHA,
+    UP_YALPHA_PAR
+  } upset_array_e;
+
+  typedef struct {
+    upset_array_e array;
+    int bank;
+    int index;  // node, or symbol for the weights
+    int slot;  // branch slot (response)
+    int bit_index;
+  } upset_t;
+
+  function automatic string upset_name(upset_array_e array);
+    case (array)
+      UP_NODE_USED: return "node_used";
+      UP_NODE_SYNC: return "node_sync";
+      UP_NODE_SYM: return "node_sym";
+      UP_NODE_HDR_PAR: return "node_hdr_par";
+      UP_BRANCH_KIND: return "branch_kind";
+      UP_BRANCH_VALUE: return "branch_value";
+      UP_BRANCH_PAR: return "branch_par";
+      UP_SYM_WEIGHT: return "sym_weight";
+      UP_SYM_WEIGHT_PAR: return "sym_weight_par";
+      UP_YALPHA: return "yalpha";
+      default: return "yalpha_par";
     endcase
   endfunction
 

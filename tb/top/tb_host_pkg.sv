@@ -5,6 +5,7 @@ package tb_host_pkg;
   import twig_seq_pkg::*;
   import tb_common_pkg::*;
   import tb_scoreboard_pkg::*;
+  import tb_res_order_pkg::*;
   import tb_target_pkg::*;
   import tb_lin_block_pkg::*;
   import tb_lin_recon_pkg::*;
@@ -21,6 +22,7 @@ package tb_host_pkg;
     event tick;
     longint unsigned cycle;
     pins_t pins;
+    upset_t upsets[$];  // deposited by the bench module in the middle of the next cycle
   endclass
 
   class tb_host;
@@ -31,6 +33,7 @@ package tb_host_pkg;
     tb_lin_block lin;
     tb_lin_recon recon;
     tb_res_monitor monitor;
+    tb_res_order order;
     tb_port_checker port_chk;
 
     string case_path;
@@ -44,7 +47,7 @@ package tb_host_pkg;
     logic [M-1:0] lin_faults[int];
 
     function new(virtual tb_twig_seq_if vif, tb_sync sync, tb_scoreboard sb, tb_target target,
-                 tb_lin_block lin, tb_lin_recon recon, tb_res_monitor monitor,
+                 tb_lin_block lin, tb_lin_recon recon, tb_res_monitor monitor, tb_res_order order,
                  tb_port_checker port_chk);
       this.vif = vif;
       this.sync = sync;
@@ -53,6 +56,7 @@ package tb_host_pkg;
       this.lin = lin;
       this.recon = recon;
       this.monitor = monitor;
+      this.order = order;
       this.port_chk = port_chk;
       commands_sent = 0;
       line_no = 0;
@@ -245,6 +249,91 @@ package tb_host_pkg;
       lin_faults.delete();
     endtask
 
+    // ------------------------------------------------------------ storage upsets
+    // upset <array> <bank> [<node or symbol>] [<slot>] [<bit>]: one stored bit of tree_bank
+    // flipped in the middle of the next cycle (after a cmd line: the cycle after its word
+    // was taken). The operands each array takes are those of its index shape.
+    task automatic upset(string tokens[$]);
+      upset_t request;
+      int indices;
+      int width;
+      string name;
+      if (tokens.size() < 3) fail("upset needs an array and a bank");
+      name = tokens[1];
+      request.index = 0;
+      request.slot = 0;
+      request.bit_index = 0;
+      case (name)
+        "node_used": begin
+          request.array = UP_NODE_USED;
+          indices = 1;
+          width = 1;
+        end
+        "node_sync": begin
+          request.array = UP_NODE_SYNC;
+          indices = 1;
+          width = 1;
+        end
+        "node_sym": begin
+          request.array = UP_NODE_SYM;
+          indices = 1;
+          width = X_W;
+        end
+        "node_hdr_par": begin
+          request.array = UP_NODE_HDR_PAR;
+          indices = 1;
+          width = 1;
+        end
+        "branch_kind": begin
+          request.array = UP_BRANCH_KIND;
+          indices = 2;
+          width = 2;
+        end
+        "branch_value": begin
+          request.array = UP_BRANCH_VALUE;
+          indices = 2;
+          width = VAL_W;
+        end
+        "branch_par": begin
+          request.array = UP_BRANCH_PAR;
+          indices = 2;
+          width = 1;
+        end
+        "sym_weight": begin
+          request.array = UP_SYM_WEIGHT;
+          indices = 1;
+          width = W_W;
+        end
+        "sym_weight_par": begin
+          request.array = UP_SYM_WEIGHT_PAR;
+          indices = 1;
+          width = 1;
+        end
+        "yalpha": begin
+          request.array = UP_YALPHA;
+          indices = 0;
+          width = NUM_RESP;
+        end
+        "yalpha_par": begin
+          request.array = UP_YALPHA_PAR;
+          indices = 0;
+          width = 1;
+        end
+        default: fail($sformatf("upset: unknown array '%s'", name));
+      endcase
+      need(tokens, 3 + indices + (width > 1 ? 1 : 0));
+      request.bank = dec(tokens[2]);
+      if (request.bank >= NUM_BANKS) fail("upset: bank outside 0..1");
+      if (indices >= 1) request.index = dec(tokens[3]);
+      if (indices >= 2) request.slot = dec(tokens[4]);
+      if (width > 1) request.bit_index = dec(tokens[3+indices]);
+      if (indices >= 1 && request.index >= (name.substr(0, 2) == "sym" ? NUM_SYM : NODES))
+        fail("upset: index outside the array");
+      if (request.slot >= NUM_RESP || request.bit_index >= width)
+        fail("upset: slot or bit outside");
+      sync.upsets.push_back(request);
+    endtask
+
     // ------------------------------------------------------------ directives
     task automatic read_table(string tokens[$]);
       int states;
@@ -270,12 +359,17 @@ package tb_host_pkg;
         need(entry, 5);
         state = dec(entry[1]);
         x = dec(entry[2]);
-        if (state >= states || x >= inputs || dec(entry[3]) >= states || dec(entry[4]) >= outputs)
+        // Output "m": the target takes the symbol and never answers.
+        if (state >= states || x >= inputs || dec(
+                entry[3]
+            ) >= states || (entry[4] != "m" && dec(
+                entry[4]
+            ) >= outputs))
           fail("t entry outside the table");
         if (seen[state*inputs+x]) fail("t entry given twice");
         seen[state*inputs+x] = 1;
         next_tab[state*inputs+x] = dec(entry[3]);
-        out_tab[state*inputs+x] = dec(entry[4]);
+        out_tab[state*inputs+x] = (entry[4] == "m") ? -1 : dec(entry[4]);
       end
       drain();
       target.set_table(states, inputs, outputs, next_tab, out_tab);
@@ -397,15 +491,44 @@ package tb_host_pkg;
         "at_response": begin
           int unsigned base;
           int unsigned waited;
-          need(tokens, 2);
+          int offset;
+          if (tokens.size() != 2 && tokens.size() != 3) fail("at_response takes 1 or 2 operands");
+          offset = (tokens.size() == 3) ? dec(tokens[2]) : 0;
           base   = target.responses_sent;
           waited = 0;
           while (!(target.y_valid_next && target.responses_sent + 1 == base + dec(
               tokens[1]
           )))
           wait_until_done("at_response", waited);
+          repeat (offset) next_cycle();
           response_sync  = 1;
           response_cycle = sync.cycle + 1;
+        end
+        "upset": upset(tokens);
+        "order": begin
+          if (tokens.size() < 2) fail("order needs at least one source");
+          for (int i = 1; i < tokens.size(); i++) begin
+            if (src_from_name(tokens[i]) < 0) fail($sformatf("unknown source '%s'", tokens[i]));
+            order.add_order(src_from_name(tokens[i]));
+          end
+        end
+        "contention": begin
+          int mask;
+          need(tokens, 2);
+          mask = 0;
+          for (int i = 0; i < tokens[1].len(); i++) begin
+            int src;
+            src = src_from_name(tokens[1].substr(i, i));
+            if (src < 0) fail($sformatf("unknown source in '%s'", tokens[1]));
+            mask |= 1 << src;
+          end
+          if (!order.contention_seen(mask))
+            fail($sformatf("no grant with exactly sources %s requesting at once", tokens[1]));
+        end
+        "fail": begin
+          need(tokens, 2);
+          if (sync.pins.fail !== 1'(dec(tokens[1])))
+            fail($sformatf("fail is %0d, expected %s", sync.pins.fail, tokens[1]));
         end
         "xdelay": begin
           need(tokens, 2);

@@ -1,8 +1,7 @@
-// tb_lin_recon_pkg: the bench's own implementation of lin_chk's behaviour as the specification
-// states it (records, checked flag, mismatch, lin_alarm, the single LIN_MISMATCH report), fed
-// from the pins; its expected records are compared with lin_rec_* cycle by cycle. The commit
-// cycle follows from the cmd port (SET_LIN taken in cycle e commits at the end of e+1), so
-// every record is checked strictly, including those right after a SET_LIN.
+// tb_lin_recon_pkg: the bench's own model of lin_chk as the specification states it (records,
+// checked flag, mismatch, lin_alarm, the single LIN_MISMATCH report, the LIN_TEST injection), fed
+// from the pins and compared with lin_rec_* cycle by cycle. A SET_LIN taken in cycle e commits at
+// the end of the first cycle from e+1 on that holds no report and takes no first mismatch.
 package tb_lin_recon_pkg;
   import twig_seq_pkg::*;
   import tb_common_pkg::*;
@@ -24,8 +23,19 @@ package tb_lin_recon_pkg;
     int active_k;
     logic [WIN_BITS-1:0] active_rows[L];
     bit commit_pending;
-    longint unsigned commit_cycle;
+    longint unsigned commit_cycle;  // first cycle the commit request is up
     int commit_k;
+    longint unsigned commit_waits;  // cycles commits waited for a report to be taken
+    bit commit_done_pending;
+    longint unsigned commit_done_cycle;
+
+    // LIN_TEST: armed at the end of arm_cycle, used by the next checked record after it.
+    bit arm_pending;
+    longint unsigned arm_cycle;
+    logic [L-1:0] arm_bits;
+    bit inj_armed;
+    logic [L-1:0] inj_bits;
+    int unsigned injections;
 
     // Samples since the last commit, and the last K_MAX samples (newest last).
     int unsigned since_commit;
@@ -73,6 +83,8 @@ package tb_lin_recon_pkg;
       reports = 0;
       reports_dropped = 0;
       commits = 0;
+      commit_waits = 0;
+      injections = 0;
       reset_state();
     endfunction
 
@@ -81,7 +93,8 @@ package tb_lin_recon_pkg;
       foreach (active_rows[i]) active_rows[i] = '0;
       foreach (staged_rows[i]) staged_rows[i] = '0;
       commit_pending = 0;
-      since_commit   = 0;
+      commit_done_pending = 0;
+      since_commit = 0;
       y_hist.delete();
       u_hist.delete();
       cycle_hist.delete();
@@ -93,6 +106,9 @@ package tb_lin_recon_pkg;
       exp_u = '0;
       exp_alarm = 0;
       counting_unchecked = 0;
+      arm_pending = 0;
+      inj_armed = 0;
+      inj_bits = '0;
     endfunction
 
     function void set_case_rows(int k, logic [WIN_BITS-1:0] rows[L]);
@@ -129,6 +145,7 @@ package tb_lin_recon_pkg;
       since_commit = 0;
       alarm = 0;
       reported = 0;
+      inj_armed = 0;
       commits++;
       unchecked_after_commit = 0;
       counting_unchecked = (commit_k > 0);
@@ -198,6 +215,8 @@ package tb_lin_recon_pkg;
       logic [L-1:0] applied;
       int base;
       bit checked;
+      bit injected;
+      injected = 0;
       y_hist.push_back(pins.lin_y);
       u_hist.push_back(pins.lin_u);
       cycle_hist.push_back(cycle);
@@ -217,6 +236,14 @@ package tb_lin_recon_pkg;
         for (int d = 0; d < active_k; d++)
         for (int j = 0; j < M; j++) if (active_rows[i][d*M+j]) rec[i] ^= y_hist[base+d][j];
         applied = u_hist[base];
+        if (inj_armed) begin
+          // The self-test inverts the given bits of this checked record's reconstruction.
+          rec ^= inj_bits;
+          injected  = 1;
+          inj_armed = 0;
+          injections++;
+          $display("[cycle %0d] lin: injection of bits %b applied to this record", cycle, inj_bits);
+        end
         exp_fault_cycle = cycle_hist[base];
         exp_consecutive = (cycle - cycle_hist[base]) == longint'(active_k - 1);
         checked_records++;
@@ -251,7 +278,7 @@ package tb_lin_recon_pkg;
           first_mismatch_now = 1;
           index = since_commit - active_k;
           if (index > SAMPLE_MAX) index = SAMPLE_MAX;
-          word = make_lin_verdict(R_SAMPLE_W'(index), R_BITS_W'(applied ^ rec));
+          word = make_lin_verdict(injected, R_SAMPLE_W'(index), R_BITS_W'(applied ^ rec));
           if (hand_words.size() > 0) begin
             if (hand_words[0] !== word)
               $fatal(
@@ -263,16 +290,17 @@ package tb_lin_recon_pkg;
               );
             void'(hand_words.pop_front());
           end
-          // lin_chk holds one report: if the previous one is still waiting for res_tx past
-          // this edge, the new first mismatch is only counted.
-          if (pins.lin_word_valid && !pins.lin_word_ready) begin
-            reports_dropped++;
-            $display("[cycle %0d] lin: report %08h not queued, previous one still pending", cycle,
-                     word);
-          end else begin
-            reports++;
-            sb.add(SRC_LIN, word);
-          end
+          // A commit waits until lin_chk's report is taken, so the first mismatch of a
+          // configuration never finds the previous one's report still held.
+          if (pins.lin_word_valid && !pins.lin_word_ready)
+            $fatal(
+                1,
+                "[cycle %0d] lin: first mismatch %08h while a LIN_MISMATCH report of an earlier configuration is held",
+                cycle,
+                word
+            );
+          reports++;
+          sb.add(SRC_LIN, word);
         end
       end
     endfunction
@@ -297,6 +325,15 @@ package tb_lin_recon_pkg;
             commit_k = k;
           end
         end
+        OPC_EXT: begin
+          // LIN_TEST: refused for bits 0 or beyond L (RANGE) and while disarmed (NOT_ARMED).
+          if (word[F_SUB_LSB+:F_SUB_W] == SUB_LIN_TEST && word[7:0] != 0 && (word[7:0] >> L) == 0 &&
+              active_k != 0) begin
+            arm_pending = 1;
+            arm_cycle = cycle + 1;
+            arm_bits = word[L-1:0];
+          end
+        end
         default: ;
       endcase
     endfunction
@@ -313,30 +350,43 @@ package tb_lin_recon_pkg;
       exp_valid = 0;
       first_mismatch_now = 0;
       if (pins.lin_valid) take_sample(pins, cycle);
-      if (commit_pending && commit_cycle == cycle) begin
-        // A first mismatch on the sample of the commit cycle would raise lin_alarm at the very
-        // edge the commit clears it: the specification gives no single reading of that.
-        if (first_mismatch_now)
-          $fatal(
-              1,
-              "[cycle %0d] lin: first mismatch on the sample of the commit cycle (ambiguous)",
-              cycle
-          );
-        commit_pending = 0;
-        commit(cycle);
+      // SET_LIN holds the command stream until its commit: cmd_ready low while the request
+      // waits, high again in the cycle after the commit.
+      if (commit_pending && cycle >= commit_cycle && pins.cmd_ready)
+        $fatal(1, "[cycle %0d] lin: cmd_ready high while the SET_LIN commit still waits", cycle);
+      if (commit_done_pending && cycle == commit_done_cycle + 1) begin
+        commit_done_pending = 0;
+        if (!pins.cmd_ready)
+          $fatal(1, "[cycle %0d] lin: cmd_ready still low in the cycle after the commit", cycle);
+      end
+      if (commit_pending && cycle >= commit_cycle) begin
+        // The request waits while lin_chk holds a report or takes a first mismatch now: that
+        // mismatch belongs to the old configuration and its report must be taken first.
+        if (pins.lin_word_valid || first_mismatch_now) commit_waits++;
+        else begin
+          commit_pending = 0;
+          commit_done_pending = 1;
+          commit_done_cycle = cycle;
+          commit(cycle);
+        end
+      end
+      if (arm_pending && arm_cycle == cycle) begin
+        arm_pending = 0;
+        inj_armed = 1;
+        inj_bits = arm_bits;
       end
       exp_alarm = alarm;
       if (pins.cmd_valid && pins.cmd_ready) cmd_taken(pins.cmd_data, cycle);
     endfunction
 
     function bit idle();
-      return !commit_pending;
+      return !commit_pending && !arm_pending;
     endfunction
 
     function void report();
       $display(
-          "lin: %0d records, %0d checked, %0d mismatches, %0d reports, %0d not queued, %0d commits",
-          records, checked_records, mismatches, reports, reports_dropped, commits);
+          "lin: %0d records, %0d checked, %0d mismatches, %0d reports, %0d commits (%0d cycles waited for a report), %0d injections",
+          records, checked_records, mismatches, reports, commits, commit_waits, injections);
       foreach (flushes_seen[k])
       $display(
           "lin: k=%0d unchecked records after a commit: %0d over %0d commits (expected k-1 = %0d)",

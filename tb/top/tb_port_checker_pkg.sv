@@ -1,6 +1,7 @@
-// tb_port_checker_pkg: per-cycle checks of what the pins show: reset values, y_ready, busy
-// against the RUNs taken, and every walker step (x valid/ready with its only withdrawal at
-// TIMEOUT, the response window, the next x or the verdict one cycle after a response).
+// tb_port_checker_pkg: per-cycle checks of what the pins show: reset values, y_ready, busy and
+// fail against the RUNs and CLEAR_FAILs taken, and every walker step (x valid/ready with its
+// withdrawals at TIMEOUT and at a parity error, the response window, the next x, the CHECK
+// cycle or the verdict after a response, quiet RUNs with their SUMMARY).
 package tb_port_checker_pkg;
   import twig_seq_pkg::*;
   import tb_common_pkg::*;
@@ -10,7 +11,8 @@ package tb_port_checker_pkg;
     P_WAIT_X,     // x valid, not yet taken
     P_WAIT_Y,     // x taken, waiting for the response
     P_RESPONDED,  // response accepted in the previous cycle
-    P_VERDICT     // verdict valid towards res_tx, not yet taken
+    P_AFTER,      // two cycles after the response, nothing shown in between: CHECK or hidden OK
+    P_VERDICT     // verdict or SUMMARY valid towards res_tx, not yet taken
   } phase_e;
 
   class tb_port_checker;
@@ -22,10 +24,19 @@ package tb_port_checker_pkg;
     bit run_pending;
     longint unsigned run_pending_cycle;
     int run_pending_count;
+    bit run_pending_quiet;
     bit abort_pending;
     bit in_run;
+    bit run_quiet;
     int remaining;
     bit abort_seen;
+    bit cancel_allowed;  // BANK_ERROR or a re-check VALIDATE may cancel the repeats
+    bit summary_taken;
+    longint unsigned last_take_cycle;
+
+    // CLEAR_FAIL taken in cycle e: fail is low in e+2 unless a non-OK verdict appears then.
+    bit clear_pending;
+    longint unsigned clear_cycle;
 
     // SWAP taken and cmd_ready not yet back: a swap may be pending at the boundary.
     bit swap_outstanding;
@@ -34,9 +45,11 @@ package tb_port_checker_pkg;
     // Walker step.
     phase_e phase;
     longint unsigned step_start;
+    longint unsigned response_cycle;
+    bit taken_first_cycle;  // x of the current node taken in its first cycle
     int steps_in_experiment;
 
-    // Verdict taken to the next experiment's first x (or verdict, for BUDGET at the root).
+    // Verdict taken (or hidden OK) to the next experiment's first x or verdict.
     bit gap_open;
     longint unsigned gap_from;
     bit gap_swap;
@@ -45,8 +58,13 @@ package tb_port_checker_pkg;
     int unsigned gaps;
     int unsigned starts;
     int unsigned experiments;
+    int unsigned hidden_ok;
+    int unsigned summaries;
+    int unsigned bank_errors;
     int unsigned timeouts_x;
     int unsigned timeouts_y;
+    int unsigned fail_rises;
+    int unsigned fail_clears;
     int unsigned y_ready_low_cycles;
 
     function new();
@@ -57,8 +75,13 @@ package tb_port_checker_pkg;
       gaps = 0;
       starts = 0;
       experiments = 0;
+      hidden_ok = 0;
+      summaries = 0;
+      bank_errors = 0;
       timeouts_x = 0;
       timeouts_y = 0;
+      fail_rises = 0;
+      fail_clears = 0;
       y_ready_low_cycles = 0;
       reset_state();
     endfunction
@@ -67,20 +90,42 @@ package tb_port_checker_pkg;
       run_pending = 0;
       abort_pending = 0;
       in_run = 0;
+      run_quiet = 0;
       remaining = 0;
       abort_seen = 0;
+      cancel_allowed = 0;
+      summary_taken = 0;
+      clear_pending = 0;
       swap_outstanding = 0;
       phase = P_IDLE;
       steps_in_experiment = 0;
+      taken_first_cycle = 0;
       gap_open = 0;
     endfunction
 
-    // A verdict leaves the walker: it must be a walker status, count the symbols taken, and
-    // a TIMEOUT only where the pins show one.
-    function void verdict_valid(logic [31:0] word, bit is_timeout, longint unsigned cycle);
-      if (word[31:30] != RTYPE_VERDICT || word[29:27] > ST_BUDGET)
+    // A verdict or SUMMARY leaves the walker: a walker status, the symbols taken counted, a
+    // TIMEOUT only where the pins show one, a BANK_ERROR only where `bank_error_ok` allows it.
+    function void verdict_valid(logic [31:0] word, bit is_timeout, bit bank_error_ok,
+                                longint unsigned cycle);
+      logic [2:0] status;
+      status = word[29:27];
+      if (word[31:30] != RTYPE_VERDICT || status == ST_LIN_MISMATCH)
         $fatal(1, "[cycle %0d] walker word %08h is not a walker verdict", cycle, word);
-      if (is_timeout != (word[29:27] == ST_TIMEOUT))
+      if (status == ST_SUMMARY) begin
+        if (!run_quiet) $fatal(1, "[cycle %0d] SUMMARY %08h outside a quiet RUN", cycle, word);
+        if (steps_in_experiment > 0) begin
+          // Offered where the last experiment's OK verdict would have been.
+          hidden_ok++;
+          experiments++;
+          steps_in_experiment = 0;
+        end
+        summaries++;
+        phase = P_VERDICT;
+        return;
+      end
+      if (run_quiet && status == ST_OK)
+        $fatal(1, "[cycle %0d] quiet RUN sends an OK verdict %08h", cycle, word);
+      if (is_timeout != (status == ST_TIMEOUT))
         $fatal(
             1,
             "[cycle %0d] walker verdict %08h, the pins show %s",
@@ -88,6 +133,16 @@ package tb_port_checker_pkg;
             word,
             is_timeout ? "a TIMEOUT" : "no TIMEOUT"
         );
+      if (status == ST_BANK_ERROR) begin
+        if (!bank_error_ok)
+          $fatal(
+              1,
+              "[cycle %0d] BANK_ERROR %08h not in the cycle after an entered node's first cycle or a CHECK",
+              cycle,
+              word
+          );
+        bank_errors++;
+      end
       if (int'(word[5:0]) != steps_in_experiment)
         $fatal(
             1,
@@ -101,11 +156,30 @@ package tb_port_checker_pkg;
       phase = P_VERDICT;
     endfunction
 
-    function void x_presented(pins_t pins, longint unsigned cycle);
+    function void x_presented(pins_t pins, longint unsigned cycle, bit first_cycle);
+      if (first_cycle) begin
+        step_start = cycle;
+        taken_first_cycle = pins.x_ready;
+      end
       if (pins.x_ready) begin
         steps_in_experiment++;
         phase = P_WAIT_Y;
       end else phase = P_WAIT_X;
+    endfunction
+
+    // A verdict reached without entering a node (CHECK cycle): BUDGET, NO_MATCH or BANK_ERROR.
+    function void check_verdict(pins_t pins, longint unsigned cycle);
+      logic [2:0] status;
+      status = pins.walk_data[29:27];
+      if (pins.walk_data[31:30] == RTYPE_VERDICT && status != ST_BUDGET && status != ST_NO_MATCH &&
+          status != ST_BANK_ERROR && status != ST_SUMMARY)
+        $fatal(
+            1,
+            "[cycle %0d] walker verdict %08h after a CHECK cycle (only BUDGET, NO_MATCH, BANK_ERROR)",
+            cycle,
+            pins.walk_data
+        );
+      verdict_valid(pins.walk_data, 0, 1, cycle);
     endfunction
 
     function void step_checks(pins_t pins, longint unsigned cycle);
@@ -114,32 +188,40 @@ package tb_port_checker_pkg;
       if (phase == P_VERDICT && prev.walk_valid && prev.walk_ready) phase = P_IDLE;
       case (phase)
         P_IDLE: begin
+          if (pins.walk_valid && pins.x_valid)
+            $fatal(1, "[cycle %0d] x valid and a walker word at once", cycle);
           if (pins.walk_valid) begin
-            // No symbol applied: only BUDGET at the root ends an experiment that way.
-            if (pins.walk_data !== make_verdict(ST_BUDGET, '0, '0, '0))
+            // No symbol applied: a SUMMARY, or the root decided on and checked (CHECK cycle).
+            if (pins.walk_data[29:27] != ST_SUMMARY && pins.walk_data[26:0] != '0)
               $fatal(
                   1, "[cycle %0d] walker verdict %08h with no symbol applied", cycle, pins.walk_data
               );
-            verdict_valid(pins.walk_data, 0, cycle);
+            check_verdict(pins, cycle);
           end else if (pins.x_valid) begin
-            step_start = cycle;
-            x_presented(pins, cycle);
+            x_presented(pins, cycle, 1);
           end
         end
         P_WAIT_X: begin
           if (!pins.x_valid) begin
-            if (t != TIMEOUT_CYC + 1)
-              $fatal(
-                  1,
-                  "[cycle %0d] x_valid withdrawn after %0d cycles, only allowed after TIMEOUT_CYC=%0d",
-                  cycle,
-                  t - 1,
-                  TIMEOUT_CYC
-              );
-            if (!pins.walk_valid)
-              $fatal(1, "[cycle %0d] x timed out but no verdict follows in the next cycle", cycle);
-            timeouts_x++;
-            verdict_valid(pins.walk_data, 1, cycle);
+            if (t == 2 && pins.walk_valid && pins.walk_data[29:27] == ST_BANK_ERROR) begin
+              // Parity error in the node whose x was presented in its first cycle: withdrawn.
+              verdict_valid(pins.walk_data, 0, 1, cycle);
+            end else begin
+              if (t != TIMEOUT_CYC + 1)
+                $fatal(
+                    1,
+                    "[cycle %0d] x_valid withdrawn after %0d cycles, only allowed after TIMEOUT_CYC=%0d or at a parity error",
+                    cycle,
+                    t - 1,
+                    TIMEOUT_CYC
+                );
+              if (!pins.walk_valid)
+                $fatal(
+                    1, "[cycle %0d] x timed out but no verdict follows in the next cycle", cycle
+                );
+              timeouts_x++;
+              verdict_valid(pins.walk_data, 1, 0, cycle);
+            end
           end else begin
             if (pins.walk_valid)
               $fatal(1, "[cycle %0d] walker verdict while x is still valid", cycle);
@@ -158,18 +240,22 @@ package tb_port_checker_pkg;
                   cycle,
                   t
               );
-            x_presented(pins, cycle);
+            x_presented(pins, cycle, 0);
           end
         end
         P_WAIT_Y: begin
           if (pins.x_valid)
             $fatal(1, "[cycle %0d] x_valid while the response is still awaited", cycle);
-          if (t == TIMEOUT_CYC + 1) begin
+          if (t == 2 && taken_first_cycle && pins.walk_valid &&
+              pins.walk_data[29:27] == ST_BANK_ERROR) begin
+            // Parity error in a node whose x was taken in its first cycle: x counts as applied.
+            verdict_valid(pins.walk_data, 0, 1, cycle);
+          end else if (t == TIMEOUT_CYC + 1) begin
             // Nothing accepted up to t = TIMEOUT_CYC: the TIMEOUT verdict is registered then.
             if (!pins.walk_valid)
               $fatal(1, "[cycle %0d] no response by t=TIMEOUT_CYC but no TIMEOUT verdict", cycle);
             timeouts_y++;
-            verdict_valid(pins.walk_data, 1, cycle);
+            verdict_valid(pins.walk_data, 1, 0, cycle);
           end else begin
             if (pins.walk_valid)
               $fatal(
@@ -179,20 +265,57 @@ package tb_port_checker_pkg;
                   pins.walk_data,
                   t
               );
-            if (pins.y_valid && pins.y_ready) phase = P_RESPONDED;
+            if (pins.y_valid && pins.y_ready) begin
+              phase = P_RESPONDED;
+              response_cycle = cycle;
+            end
           end
         end
         P_RESPONDED: begin
           if (pins.walk_valid && pins.x_valid)
             $fatal(1, "[cycle %0d] x valid and verdict at once", cycle);
-          if (pins.walk_valid) verdict_valid(pins.walk_data, 0, cycle);
-          else if (pins.x_valid) begin
-            step_start = cycle;
-            x_presented(pins, cycle);
+          if (pins.walk_valid) verdict_valid(pins.walk_data, 0, 0, cycle);
+          else if (pins.x_valid) x_presented(pins, cycle, 1);
+          else phase = P_AFTER;
+        end
+        P_AFTER: begin
+          if (pins.x_valid)
+            $fatal(
+                1, "[cycle %0d] x valid two cycles after a response with nothing between", cycle
+            );
+          if (pins.walk_valid && pins.walk_data[29:27] == ST_SUMMARY) begin
+            // Only a RUN cut short at this boundary (ABORT, a bank fault) may show its SUMMARY
+            // a cycle after the last OK verdict would have been offered.
+            if (!abort_seen && !cancel_allowed)
+              $fatal(
+                  1,
+                  "[cycle %0d] quiet RUN's SUMMARY two cycles after the last response, not in the cycle its OK verdict would have been",
+                  cycle
+              );
+            verdict_valid(pins.walk_data, 0, 0, cycle);
+          end else if (pins.walk_valid) check_verdict(pins, cycle);
+          else if (run_quiet) begin
+            // An OK verdict of a quiet RUN is not held: it would have been offered in the
+            // cycle after the response; the next repeat follows as after a verdict taken then.
+            hidden_ok++;
+            experiments++;
+            steps_in_experiment = 0;
+            remaining--;
+            // The last one offers the SUMMARY in that cycle instead.
+            if (remaining <= 0 && !abort_seen && !cancel_allowed)
+              $fatal(
+                  1,
+                  "[cycle %0d] quiet RUN's last experiment ended OK but no SUMMARY in the cycle after its response",
+                  cycle
+              );
+            phase = P_IDLE;
+            gap_open = 1;
+            gap_from = response_cycle + 1;
+            gap_swap = swap_outstanding;
           end else
             $fatal(
                 1,
-                "[cycle %0d] neither the next x nor a verdict in the cycle after the response",
+                "[cycle %0d] neither the next x nor a verdict in the two cycles after the response",
                 cycle
             );
         end
@@ -208,64 +331,100 @@ package tb_port_checker_pkg;
 
     function void reset_checks(pins_t pins, longint unsigned cycle);
       if (!pins.cmd_ready || pins.res_valid || pins.x_valid || pins.lin_rec_valid ||
-          pins.lin_alarm || pins.busy)
+          pins.lin_alarm || pins.busy || pins.fail)
         $fatal(
             1,
-            "[cycle %0d] after reset: cmd_ready=%0d res_valid=%0d x_valid=%0d lin_rec_valid=%0d lin_alarm=%0d busy=%0d",
+            "[cycle %0d] after reset: cmd_ready=%0d res_valid=%0d x_valid=%0d lin_rec_valid=%0d lin_alarm=%0d busy=%0d fail=%0d",
             cycle,
             pins.cmd_ready,
             pins.res_valid,
             pins.x_valid,
             pins.lin_rec_valid,
             pins.lin_alarm,
-            pins.busy
+            pins.busy,
+            pins.fail
         );
+    endfunction
+
+    // fail rises exactly with a new non-OK walker verdict and falls only two cycles after a
+    // CLEAR_FAIL word is taken (its strobe acts at the end of the next cycle).
+    function void fail_checks(pins_t pins, longint unsigned cycle);
+      bit new_word;
+      bit new_non_ok;
+      new_word = pins.walk_valid && (!prev.walk_valid || prev.walk_ready);
+      new_non_ok = new_word && pins.walk_data[29:27] != ST_OK &&
+          pins.walk_data[29:27] != ST_SUMMARY;
+      if (new_non_ok && !pins.fail)
+        $fatal(
+            1, "[cycle %0d] walker verdict %08h is not OK but fail is low", cycle, pins.walk_data
+        );
+      if (pins.fail && !prev.fail) begin
+        if (!new_non_ok) $fatal(1, "[cycle %0d] fail rose without a non-OK walker verdict", cycle);
+        fail_rises++;
+      end
+      if (clear_pending && cycle == clear_cycle + 2) begin
+        clear_pending = 0;
+        if (pins.fail && !new_non_ok)
+          $fatal(
+              1,
+              "[cycle %0d] fail still high after the CLEAR_FAIL taken in cycle %0d",
+              cycle,
+              clear_cycle
+          );
+        if (!pins.fail) fail_clears++;
+      end else if (prev.fail && !pins.fail)
+        $fatal(1, "[cycle %0d] fail fell with no CLEAR_FAIL taken two cycles before", cycle);
     endfunction
 
     function void run_checks(pins_t pins, longint unsigned cycle);
       bit verdict_taken_before;
+      bit summary_before;
       verdict_taken_before = prev.walk_valid && prev.walk_ready;
+      summary_before = verdict_taken_before && prev.walk_data[29:27] == ST_SUMMARY;
       if (pins.x_valid && !pins.busy) $fatal(1, "[cycle %0d] x_valid with busy low", cycle);
       if (pins.walk_valid && !pins.busy)
         $fatal(1, "[cycle %0d] walker verdict with busy low", cycle);
 
-      // busy rises in the second cycle after an accepted RUN word, with its first x (or its
-      // verdict) in the same cycle.
+      // busy rises in the second cycle after an accepted RUN word.
       if (pins.busy && !prev.busy) begin
         if (!(run_pending && cycle == run_pending_cycle + 2))
           $fatal(1, "[cycle %0d] busy rose with no RUN taken two cycles before", cycle);
         in_run = 1;
+        run_quiet = run_pending_quiet;
         remaining = run_pending_count;
         abort_seen = abort_pending;
+        cancel_allowed = 0;
+        summary_taken = 0;
         starts++;
-        if (!pins.x_valid && !pins.walk_valid)
-          $fatal(
-              1,
-              "[cycle %0d] RUN taken in cycle %0d: no x valid two cycles later",
-              cycle,
-              run_pending_cycle
-          );
       end
       if (run_pending && cycle >= run_pending_cycle + 2) begin
         run_pending   = 0;
         abort_pending = 0;
       end
 
-      // busy falls in the cycle after the RUN's last verdict is taken.
+      // busy falls in the cycle after the RUN's last word is taken: its last verdict, or for
+      // a quiet RUN its SUMMARY.
       if (!pins.busy && prev.busy) begin
-        if (!verdict_taken_before)
-          $fatal(1, "[cycle %0d] busy fell with no verdict taken in the cycle before", cycle);
-        if (remaining != 0 && !abort_seen)
+        // After ABORT or a cancel at the boundary the walker spends the cycle the repeat could
+        // have started in IDLE: busy falls one cycle later.
+        if (!verdict_taken_before &&
+            !((abort_seen || cancel_allowed) && !run_quiet && last_take_cycle + 2 == cycle))
+          $fatal(1, "[cycle %0d] busy fell with no walker word taken in the cycle before", cycle);
+        if (run_quiet && !summary_before)
+          $fatal(1, "[cycle %0d] quiet RUN ended without its SUMMARY as the last word", cycle);
+        if (!run_quiet && remaining != 0 && !abort_seen && !cancel_allowed)
           $fatal(
               1,
-              "[cycle %0d] busy fell with %0d experiments of the RUN left and no ABORT",
+              "[cycle %0d] busy fell with %0d experiments of the RUN left and no ABORT or bank fault",
               cycle,
               remaining
           );
         in_run   = 0;
         gap_open = 0;
       end else if (verdict_taken_before && pins.busy) begin
-        if (remaining == 0)
+        if (summary_before)
+          $fatal(1, "[cycle %0d] busy still high after the SUMMARY was taken", cycle);
+        if (!run_quiet && remaining == 0)
           $fatal(1, "[cycle %0d] busy still high after the RUN's last verdict was taken", cycle);
         gap_open = 1;
         gap_from = cycle - 1;
@@ -274,27 +433,40 @@ package tb_port_checker_pkg;
 
       if (gap_open && (pins.x_valid || pins.walk_valid)) begin
         int gap;
+        int limit;
         gap = int'(cycle - gap_from);
         gap_swap = gap_swap || swap_outstanding;
-        gaps++;
-        if (gap_swap) begin
-          if (gap > worst_gap_swap) worst_gap_swap = gap;
-        end else if (gap > worst_gap) worst_gap = gap;
-        if (gap > (gap_swap ? 3 : 2))
-          $fatal(
-              1,
-              "[cycle %0d] next experiment's x valid %0d cycles after the verdict was taken (target %0d)",
-              cycle,
-              gap,
-              gap_swap ? 3 : 2
-          );
+        // A root decided on but not entered shows its verdict one CHECK cycle after its x
+        // would have been valid.
+        limit = (gap_swap ? 3 : 2) + (pins.walk_valid ? 1 : 0);
+        if (!(pins.walk_valid && pins.walk_data[29:27] == ST_SUMMARY)) begin
+          gaps++;
+          if (!pins.walk_valid) begin
+            if (gap_swap) begin
+              if (gap > worst_gap_swap) worst_gap_swap = gap;
+            end else if (gap > worst_gap) worst_gap = gap;
+          end
+          if (gap > limit)
+            $fatal(
+                1,
+                "[cycle %0d] next experiment's %s %0d cycles after the verdict was taken (target %0d)",
+                cycle,
+                pins.walk_valid ? "verdict" : "x valid",
+                gap,
+                limit
+            );
+        end
         gap_open = 0;
       end
 
       if (pins.walk_valid && pins.walk_ready) begin
         if (!in_run) $fatal(1, "[cycle %0d] verdict taken outside a RUN", cycle);
-        remaining--;
-        if (remaining < 0) $fatal(1, "[cycle %0d] more verdicts than the RUN count", cycle);
+        last_take_cycle = cycle;
+        if (pins.walk_data[29:27] == ST_BANK_ERROR) cancel_allowed = 1;
+        if (pins.walk_data[29:27] != ST_SUMMARY) begin
+          remaining--;
+          if (remaining < 0) $fatal(1, "[cycle %0d] more verdicts than the RUN count", cycle);
+        end
       end
 
       if (swap_outstanding && cycle > swap_cycle + 1 && pins.cmd_ready) swap_outstanding = 0;
@@ -305,6 +477,7 @@ package tb_port_checker_pkg;
             run_pending = 1;
             run_pending_cycle = cycle;
             run_pending_count = int'(pins.cmd_data[7:0]);
+            run_pending_quiet = pins.cmd_data[F_QUIET_BIT];
           end
           OPC_ABORT: begin
             if (in_run) abort_seen = 1;
@@ -313,6 +486,12 @@ package tb_port_checker_pkg;
           OPC_SWAP: begin
             swap_outstanding = 1;
             swap_cycle = cycle;
+          end
+          OPC_VALIDATE: if (pins.cmd_data[F_ACTIVE_BIT] && in_run) cancel_allowed = 1;
+          OPC_EXT:
+          if (pins.cmd_data[F_SUB_LSB+:F_SUB_W] == SUB_CLEAR_FAIL) begin
+            clear_pending = 1;
+            clear_cycle   = cycle;
           end
           default: ;
         endcase
@@ -333,12 +512,10 @@ package tb_port_checker_pkg;
             $display("ERROR: [cycle %0d] y_ready low out of reset (rst_n high)", cycle);
           y_ready_low_cycles++;
         end
+        step_checks(pins, cycle);
         if (prev.rst_n) begin
-          step_checks(pins, cycle);
+          fail_checks(pins, cycle);
           run_checks(pins, cycle);
-        end else begin
-          // First cycle out of reset: nothing in flight.
-          step_checks(pins, cycle);
         end
       end
       prev = pins;
@@ -351,8 +528,11 @@ package tb_port_checker_pkg;
     endfunction
 
     function void report();
-      $display("walker: %0d RUN starts, %0d experiments, %0d x timeouts, %0d response timeouts",
-               starts, experiments, timeouts_x, timeouts_y);
+      $display(
+          "walker: %0d RUN starts, %0d experiments (%0d OK hidden by quiet RUNs), %0d SUMMARY words, %0d BANK_ERROR, %0d x timeouts, %0d response timeouts",
+          starts, experiments, hidden_ok, summaries, bank_errors, timeouts_x, timeouts_y);
+      $display("walker: fail rose %0d times, cleared by CLEAR_FAIL %0d times", fail_rises,
+               fail_clears);
       if (worst_gap >= 0)
         $display("walker: verdict taken to next x: worst %0d cycles (target 2)", worst_gap);
       if (worst_gap_swap >= 0)

@@ -1,5 +1,7 @@
 // tb_res_monitor_pkg: result-stream monitor. Drives res_ready (random stalls), checks the
-// valid/ready rules of res, hands every word taken to the scoreboard and times RUN latency.
+// valid/ready rules of res, hands every word taken to the scoreboard and times RUN latency:
+// 2L+3 for an experiment that ends at a node it entered (and a quiet RUN's SUMMARY after one OK
+// experiment), 2L+4 after a CHECK cycle, never above the 2L+4 target.
 package tb_res_monitor_pkg;
   import twig_seq_pkg::*;
   import tb_common_pkg::*;
@@ -9,6 +11,8 @@ package tb_res_monitor_pkg;
   typedef struct {
     longint unsigned run_cycle;  // cycle the RUN word was taken on cmd
     int unsigned index;  // which walker verdict (counted since reset) is its first
+    int unsigned x_base;  // symbols taken before the RUN word
+    bit quiet;
   } latency_probe_t;
 
   class tb_res_monitor;
@@ -21,6 +25,7 @@ package tb_res_monitor_pkg;
     pins_t prev;
     bit have_prev;
     bit swap_in_progress;  // SWAP taken, cmd_ready not yet back
+    bit commit_in_progress;  // SET_LIN taken, cmd_ready not yet back (commit wait)
     longint unsigned word_first_cycle;  // first cycle the word now on res was valid
 
     // Walker verdicts counted since reset: taken by res_tx (probe) and taken on res.
@@ -33,10 +38,14 @@ package tb_res_monitor_pkg;
     bit run_candidate_ideal;
     longint unsigned run_candidate_cycle;
     int unsigned run_candidate_index;
+    bit run_candidate_quiet;
+    int unsigned run_candidate_x;
+    int unsigned x_taken;
     latency_probe_t probes[$];
     int unsigned measured;
     int unsigned skipped;
     int worst_latency[int];  // per L
+    int worst_by_kind[string][int];  // per ending and L
     int worst_margin;
     int worst_margin_steps;
 
@@ -56,6 +65,8 @@ package tb_res_monitor_pkg;
 
     function void reset_state();
       swap_in_progress = 0;
+      commit_in_progress = 0;
+      x_taken = 0;
       walk_into_res_tx = 0;
       walk_on_res = 0;
       run_candidate = 0;
@@ -70,18 +81,48 @@ package tb_res_monitor_pkg;
       int steps;
       int latency;
       int limit;
+      int exact;
+      string kind;
+      latency_probe_t probe;
       if (probes.size() == 0 || probes[0].index != walk_on_res) return;
-      steps   = int'(word[5:0]);
-      latency = int'(word_first_cycle - probes[0].run_cycle);
-      limit   = 2 * steps + 4;
-      void'(probes.pop_front());
+      probe = probes.pop_front();
       if (!peers_ideal()) begin
         skipped++;
         return;
       end
+      latency = int'(word_first_cycle - probe.run_cycle);
+      exact   = -1;
+      if (word[29:27] == ST_SUMMARY) begin
+        // Only a one-experiment quiet RUN ending OK offers its SUMMARY where a verdict would be.
+        if (word[26:19] != 1 || word[18:11] != 0) begin
+          skipped++;
+          return;
+        end
+        steps = int'(x_taken - probe.x_base);
+        kind  = "SUMMARY";
+        exact = 2 * steps + 3;
+      end else begin
+        steps = int'(word[5:0]);
+        // In a quiet RUN the first word shown belongs to the first experiment only if every
+        // symbol taken since the RUN is counted in it.
+        if (probe.quiet && int'(x_taken - probe.x_base) != steps) begin
+          skipped++;
+          return;
+        end
+        kind = status_name(word[29:27]);
+        if (word[29:27] == ST_OK || word[29:27] == ST_ILLEGAL_Y) exact = 2 * steps + 3;
+        if (word[29:27] == ST_BUDGET) exact = 2 * steps + 4;
+      end
+      limit = 2 * steps + 4;
       measured++;
       if (!worst_latency.exists(steps) || latency > worst_latency[steps])
         worst_latency[steps] = latency;
+      if (!worst_by_kind.exists(
+              kind
+          ) || !worst_by_kind[kind].exists(
+              steps
+          ) || latency > worst_by_kind[kind][steps])
+        worst_by_kind[kind][steps] = latency;
       if (limit - latency < worst_margin) begin
         worst_margin = limit - latency;
         worst_margin_steps = steps;
@@ -94,6 +135,17 @@ package tb_res_monitor_pkg;
             word,
             latency,
             limit
+        );
+      if (exact >= 0 && latency != exact)
+        $fatal(
+            1,
+            "[cycle %0d] latency: %08h (%s, L=%0d) valid on res %0d cycles after its RUN, the specification's timing gives %0d",
+            cycle,
+            word,
+            kind,
+            steps,
+            latency,
+            exact
         );
     endfunction
 
@@ -130,11 +182,14 @@ package tb_res_monitor_pkg;
       // would break the one-word-per-cycle stream of the other commands.
       if (have_prev && prev.rst_n) begin
         if (swap_in_progress && pins.cmd_ready) swap_in_progress = 0;
-        if (!pins.cmd_ready && !swap_in_progress && sb.pending(SRC_CMD) == 0)
+        if (commit_in_progress && pins.cmd_ready) commit_in_progress = 0;
+        if (!pins.cmd_ready && !swap_in_progress && !commit_in_progress && sb.pending(SRC_CMD) == 0)
           $fatal(1, "[cycle %0d] cmd_ready low with no command in progress", cycle);
       end
       if (pins.cmd_valid && pins.cmd_ready && pins.cmd_data[31:28] == OPC_SWAP)
         swap_in_progress = 1;
+      if (pins.cmd_valid && pins.cmd_ready && pins.cmd_data[31:28] == OPC_SET_LIN)
+        commit_in_progress = 1;
 
       // A RUN taken while no RUN is in progress starts one if busy rises two cycles later.
       if (run_candidate && cycle == run_candidate_cycle + 2) begin
@@ -143,6 +198,8 @@ package tb_res_monitor_pkg;
             latency_probe_t probe;
             probe.run_cycle = run_candidate_cycle;
             probe.index = run_candidate_index;
+            probe.x_base = run_candidate_x;
+            probe.quiet = run_candidate_quiet;
             probes.push_back(probe);
           end else skipped++;
         end
@@ -155,7 +212,10 @@ package tb_res_monitor_pkg;
         run_candidate_cycle = cycle;
         run_candidate_index = walk_into_res_tx + 1;
         run_candidate_ideal = peers_ideal();
+        run_candidate_quiet = pins.cmd_data[F_QUIET_BIT];
+        run_candidate_x = x_taken;
       end
+      if (pins.x_valid && pins.x_ready) x_taken++;
 
       if (pins.res_valid && pins.res_ready) begin
         sb.check(pins.res_data, cycle);
@@ -182,6 +242,8 @@ package tb_res_monitor_pkg;
           2 * steps + 4,
           2 * steps + 4 - worst_latency[steps]
       );
+      foreach (worst_by_kind[kind, steps])
+      $display("latency: %s L=%0d worst %0d cycles", kind, steps, worst_by_kind[kind][steps]);
       $display(
           "latency: worst 2L+4 margin %0d cycles (at L=%0d), %0d experiments measured, %0d skipped (peers not always ready)",
           worst_margin, worst_margin_steps, measured, skipped);

@@ -9,7 +9,8 @@ package tb_target_pkg;
   } response_t;
 
   class tb_target;
-    // Transition table: next_state / output indexed by state * inputs + x.
+    // Transition table: next_state / output indexed by state * inputs + x; an output of -1
+    // takes the symbol and never answers.
     bit have_table;
     int num_states;
     int num_inputs;
@@ -132,7 +133,7 @@ package tb_target_pkg;
           state = next_state[state*num_inputs+x];
           if (mute_left > 0) begin
             mute_left--;
-          end else begin
+          end else if (y >= 0) begin
             if (illegal_left > 0) begin
               y = illegal_value;
               illegal_left--;

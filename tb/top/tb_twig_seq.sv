@@ -3,6 +3,7 @@
 module tb_twig_seq;
   import tb_common_pkg::*;
   import tb_scoreboard_pkg::*;
+  import tb_res_order_pkg::*;
   import tb_target_pkg::*;
   import tb_lin_block_pkg::*;
   import tb_lin_recon_pkg::*;
@@ -51,14 +52,19 @@ module tb_twig_seq;
       .lin_rec_checked(pins.lin_rec_checked),
       .lin_rec_mismatch(pins.lin_rec_mismatch),
       .lin_alarm(pins.lin_alarm),
-      .busy(pins.busy)
+      .busy(pins.busy),
+      .fail(pins.fail)
   );
 
+  assign pins.cmd_word_valid = dut.cmd_words.valid;
+  assign pins.cmd_word_ready = dut.cmd_words.ready;
+  assign pins.cmd_word_data = dut.cmd_words.data;
   assign pins.walk_valid = dut.walk_words.valid;
   assign pins.walk_ready = dut.walk_words.ready;
   assign pins.walk_data = dut.walk_words.data;
   assign pins.lin_word_valid = dut.lin_words.valid;
   assign pins.lin_word_ready = dut.lin_words.ready;
+  assign pins.lin_word_data = dut.lin_words.data;
 
   tb_sync sync;
   tb_scoreboard sb;
@@ -66,8 +72,54 @@ module tb_twig_seq;
   tb_lin_block lin;
   tb_lin_recon recon;
   tb_res_monitor monitor;
+  tb_res_order order;
   tb_port_checker port_chk;
   tb_host host;
+
+  // Single-bit upsets of tree_bank's storage, deposited in the middle of a cycle (between
+  // edges) by hierarchical reference: test stimulus, the design has no switch for it.
+  always @(negedge clk) begin
+    if (sync != null)
+      while (sync.upsets.size() > 0) begin
+        automatic upset_t upset = sync.upsets.pop_front();
+        automatic int bank = upset.bank;
+        automatic int node = upset.index;
+        automatic int slot = upset.slot;
+        automatic int bit_index = upset.bit_index;
+        case (upset.array)
+          UP_NODE_USED:
+          dut.u_tree_bank.node_used[bank][node] = ~dut.u_tree_bank.node_used[bank][node];
+          UP_NODE_SYNC:
+          dut.u_tree_bank.node_sync[bank][node] = ~dut.u_tree_bank.node_sync[bank][node];
+          UP_NODE_SYM:
+          dut.u_tree_bank.node_sym[bank][node][bit_index] =
+              ~dut.u_tree_bank.node_sym[bank][node][bit_index];
+          UP_NODE_HDR_PAR:
+          dut.u_tree_bank.node_hdr_par[bank][node] = ~dut.u_tree_bank.node_hdr_par[bank][node];
+          UP_BRANCH_KIND:
+          dut.u_tree_bank.branch_kind[bank][node][slot][bit_index] =
+              ~dut.u_tree_bank.branch_kind[bank][node][slot][bit_index];
+          UP_BRANCH_VALUE:
+          dut.u_tree_bank.branch_value[bank][node][slot][bit_index] =
+              ~dut.u_tree_bank.branch_value[bank][node][slot][bit_index];
+          UP_BRANCH_PAR:
+          dut.u_tree_bank.branch_par[bank][node][slot] =
+              ~dut.u_tree_bank.branch_par[bank][node][slot];
+          UP_SYM_WEIGHT:
+          dut.u_tree_bank.sym_weight[bank][node][bit_index] =
+              ~dut.u_tree_bank.sym_weight[bank][node][bit_index];
+          UP_SYM_WEIGHT_PAR:
+          dut.u_tree_bank.sym_weight_par[bank][node] = ~dut.u_tree_bank.sym_weight_par[bank][node];
+          UP_YALPHA:
+          dut.u_tree_bank.yalpha[bank][bit_index] = ~dut.u_tree_bank.yalpha[bank][bit_index];
+          default: dut.u_tree_bank.yalpha_par[bank] = ~dut.u_tree_bank.yalpha_par[bank];
+        endcase
+        // The bank checker excuses a storage change in a cycle that counts an upset.
+        dut.u_tree_bank.u_tree_bank_chk.upset_count++;
+        $display("[cycle %0d] upset: %s bank %0d index %0d slot %0d bit %0d flipped", cycle + 1,
+                 upset_name(upset.array), bank, node, slot, bit_index);
+      end
+  end
 
   initial begin
     clk = 1'b0;
@@ -98,11 +150,16 @@ module tb_twig_seq;
     sample.lin_rec_mismatch = pins.lin_rec_mismatch;
     sample.lin_alarm = pins.lin_alarm;
     sample.busy = pins.busy;
+    sample.fail = pins.fail;
+    sample.cmd_word_valid = pins.cmd_word_valid;
+    sample.cmd_word_ready = pins.cmd_word_ready;
+    sample.cmd_word_data = pins.cmd_word_data;
     sample.walk_valid = pins.walk_valid;
     sample.walk_ready = pins.walk_ready;
     sample.walk_data = pins.walk_data;
     sample.lin_word_valid = pins.lin_word_valid;
     sample.lin_word_ready = pins.lin_word_ready;
+    sample.lin_word_data = pins.lin_word_data;
     return sample;
   endfunction
 
@@ -120,7 +177,7 @@ module tb_twig_seq;
       sample = sample_pins();
       if (trace)
         $display(
-            "[cycle %0d] rst_n=%0d cmd %0d%0d %08h x %0d%0d %0d y %0d%0d %0d busy=%0d walk %0d%0d res %0d%0d %08h lin %0d rec %0d%0d%0d alarm=%0d",
+            "[cycle %0d] rst_n=%0d cmd %0d%0d %08h x %0d%0d %0d y %0d%0d %0d busy=%0d fail=%0d src %0d%0d %0d%0d %0d%0d res %0d%0d %08h lin %0d rec %0d%0d%0d alarm=%0d",
             cycle,
             sample.rst_n,
             sample.cmd_valid,
@@ -133,8 +190,13 @@ module tb_twig_seq;
             sample.y_ready,
             sample.y_data,
             sample.busy,
+            sample.fail,
+            sample.cmd_word_valid,
+            sample.cmd_word_ready,
             sample.walk_valid,
             sample.walk_ready,
+            sample.lin_word_valid,
+            sample.lin_word_ready,
             sample.res_valid,
             sample.res_ready,
             sample.res_data,
@@ -147,6 +209,7 @@ module tb_twig_seq;
       port_chk.tick(sample, cycle);
       target.tick(sample, cycle);
       monitor.tick(sample, cycle);
+      order.tick(sample, cycle);
       recon.tick(sample, cycle);
       pins.x_ready <= target.x_ready_next;
       pins.y_valid <= target.y_valid_next;
@@ -170,8 +233,9 @@ module tb_twig_seq;
     lin = new();
     recon = new(sb);
     monitor = new(sb, target);
+    order = new();
     port_chk = new();
-    host = new(pins, sync, sb, target, lin, recon, monitor, port_chk);
+    host = new(pins, sync, sb, target, lin, recon, monitor, order, port_chk);
 
     pins.rst_n = 1'b0;
     pins.cmd_valid = 1'b0;
@@ -195,9 +259,11 @@ module tb_twig_seq;
     port_chk.report();
     monitor.report();
     recon.report();
+    order.report();
     $display("bench: %0d commands sent, %0d result words checked, %0d dropped by reset, %0d cycles",
              host.commands_sent, sb.checked_words, sb.dropped_words, cycle);
     port_chk.final_check();
+    order.final_check();
     $display("TEST PASSED %s", host.case_name);
     $finish;
   end

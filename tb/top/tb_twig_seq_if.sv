@@ -1,5 +1,5 @@
-// tb_twig_seq_if: the top-level pins of twig_seq plus two word-stream probes, shared by the
-// bench's drivers and monitors through a virtual interface.
+// tb_twig_seq_if: the top-level pins of twig_seq plus probes of the three word streams into
+// res_tx, shared by the bench's drivers and monitors through a virtual interface.
 interface tb_twig_seq_if #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -30,11 +30,16 @@ interface tb_twig_seq_if #(
   logic lin_rec_mismatch;
   logic lin_alarm;
   logic busy;
-  // Probes of the walker's and lin_chk's word streams into res_tx (for the verdict-to-next-x
-  // gap and lin_chk's single pending report); every other check uses the pins only.
+  logic fail;
+  // Probes of the three word streams into res_tx (for the round-robin order, the
+  // verdict-to-next-x gap and lin_chk's single pending report); every other check uses the pins.
+  logic cmd_word_valid;
+  logic cmd_word_ready;
+  logic [31:0] cmd_word_data;
   logic walk_valid;
   logic walk_ready;
   logic [31:0] walk_data;
   logic lin_word_valid;
   logic lin_word_ready;
+  logic [31:0] lin_word_data;
 endinterface
