@@ -167,6 +167,13 @@ module res_tx_chk
   c_all_request :
   cover property (@(posedge clk) disable iff (!rst_n) src_valid == 3'b111);
 
+  // All three requesting in the first cycle out of reset: the grant order starts at cmd_rx.
+  logic rst_q;
+  always_ff @(posedge clk) rst_q <= rst_n;
+
+  c_all_request_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) !rst_q && src_valid == 3'b111);
+
   c_stream_every_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) res_take ##1 res_take ##1 res_take);
 endmodule

@@ -7,4 +7,6 @@ rtl/word_stream_if.sv
 rtl/cmd_rx.sv
 tb/chk/stream_chk.sv
 tb/chk/cmd_rx_chk.sv
+tb/common/tb_unit_pkg.sv
+tb/common/tb_clk_rst_if.sv
 tb/unit/cmd_rx/tb_cmd_rx.sv

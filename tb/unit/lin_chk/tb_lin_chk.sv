@@ -1,18 +1,20 @@
 // tb_lin_chk: unit bench of lin_chk. A GF(2) linear automaton s(t+1)=As+Bu, y=Cs+Du drives the
-// tap; the bench derives the reconstruction rows by its own Gaussian elimination over GF(2) and
-// checks records, alarm, count and LIN_MISMATCH words against its model (doc/spec.rst, "lin_chk").
-// Worked example: D. V. Speransky, "Lectures on the Theory of Experiments with Finite Automata",
-// lecture "Linear automata essentially without information loss".
+// tap; the bench derives the reconstruction rows by its own GF(2) elimination and checks records,
+// alarm, count, commit handshake, self-test, readback and LIN_MISMATCH words (doc/spec.rst,
+// "lin_chk"). Worked example: D. V. Speransky, "Lectures on the Theory of Experiments with Finite
+// Automata", lecture "Linear automata essentially without information loss".
 module tb_lin_chk;
+  import tb_unit_pkg::*;
+
   localparam int M = 4;
   localparam int L = 2;
   localparam int K_MAX = 4;
   localparam int MASK_W = M * K_MAX;
   localparam int MAX_N = 8;  // largest state size of the bench's automata
-  localparam int SAMPLE_MAX = 2 ** 19 - 1;
-  localparam int REPORT_LAT = 2;  // bench bound: report offered within this many cycles
+  localparam int SAMPLE_MAX = 2 ** 18 - 1;  // the verdict's sample field saturates here
+  localparam int COUNT_MAX = 2 ** 6 - 1;  // the mismatch count saturates here
+  localparam int WATCHDOG_CYC = 2_000_000;
 
-  string test_name;
   bit debug_on;
   int m_k_of_rec;
   int order_now;
@@ -21,12 +23,11 @@ module tb_lin_chk;
   bit measure_port_lat;
 
   // ---------------------------------------------------------------- clock, reset, DUT
+  tb_clk_rst_if #(.WATCHDOG_CYC(WATCHDOG_CYC)) cr ();
   logic clk;
   logic rst_n;
-  longint cycle;
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  assign clk   = cr.clk;
+  assign rst_n = cr.rst_n;
 
   logic lin_valid;
   logic [L-1:0] lin_u;
@@ -39,6 +40,7 @@ module tb_lin_chk;
 
   ctl_lin_if #(
       .M(M),
+      .L(L),
       .K_MAX(K_MAX)
   ) ctl_if ();
   word_stream_if rep_if ();
@@ -61,6 +63,9 @@ module tb_lin_chk;
       .ctl(ctl_if.lin),
       .rep(rep_if.src)
   );
+
+  int   rep_ready_pct;
+  logic rep_ready;
 
   function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
     return $urandom_range(hi, lo);
@@ -192,7 +197,8 @@ module tb_lin_chk;
       for (int r = 0; r < rank; r++) sol[pivot_col[r]] = eq_r[r] ^ ^(eq_c[r] & sol & ~pivots);
       // Self-check of the solution against every column.
       for (int r = 0; r < neq; r++)
-      if (^(cols[r] & sol) != targets[r]) $fatal(1, "bench elimination produced a wrong row");
+      if (^(cols[r] & sol) != targets[r])
+        fatal_error($sformatf("bench elimination produced a wrong row"));
       sol_rows[target] = sol;
     end
     return 1'b1;
@@ -298,10 +304,11 @@ module tb_lin_chk;
       order = min_order();
       tries++;
     end while (order != k && tries <= 3000);
-    if (order != k) $fatal(1, "bench: constructed automaton has order %0d, not %0d", order, k);
+    if (order != k)
+      fatal_error($sformatf("bench: constructed automaton has order %0d, not %0d", order, k));
     $display("order %0d: %s automaton after %0d tries (n=%0d)", k,
              (tries > 3000) ? "constructed" : "random", tries, sys_n);
-    if (!solve_rows(k, 1'b1)) $fatal(1, "bench: no rows at order %0d", k);
+    if (!solve_rows(k, 1'b1)) fatal_error($sformatf("bench: no rows at order %0d", k));
     print_system();
     sys_s = MAX_N'($urandom()) & MAX_N'((1 << sys_n) - 1);
   endfunction
@@ -374,8 +381,8 @@ module tb_lin_chk;
     logic [M-1:0] y;
   } sample_t;
   sample_t direct_q[$];
-  longint n_samples;
-  longint fault_cycle_q[$];  // cycles of samples with an input-tap fault
+  int n_samples;
+  int fault_cycle_q[$];  // cycles of samples with an input-tap fault
 
   always @(posedge clk) begin : tap_driver
     logic v;
@@ -396,7 +403,7 @@ module tb_lin_chk;
       sys_s = sys_next(sys_s, u);
       if (fault_armed) begin
         y = y ^ fault_y;
-        if (measure_port_lat && fault_u != 0) fault_cycle_q.push_back(cycle + 1);
+        if (measure_port_lat && fault_u != 0) fault_cycle_q.push_back(cycle_now + 1);
         u = u ^ fault_u;
         fault_armed = 1'b0;
       end
@@ -407,96 +414,197 @@ module tb_lin_chk;
     if (v) n_samples++;
   end
 
-  // The lin_rec outputs and lin_alarm come from registers: between the edges, change the tap
-  // and look again.
-  longint n_probes;
+  // The lin_rec outputs, lin_alarm and the report come from registers: between the edges,
+  // change the tap, the commit request and rep.ready and look again.
+  int n_probes;
   always @(posedge clk) begin : comb_probe
-    logic [L+3:0] before_flip;
+    logic [L+36:0] before_flip;
     logic keep_valid;
     logic [L-1:0] keep_u;
     logic [M-1:0] keep_y;
+    logic keep_commit;
+    logic keep_ready;
     if (rst_n) begin
       #2;
-      before_flip = {lin_rec_valid, lin_rec_u, lin_rec_checked, lin_rec_mismatch, lin_alarm};
+      before_flip = {
+        lin_rec_valid,
+        lin_rec_u,
+        lin_rec_checked,
+        lin_rec_mismatch,
+        lin_alarm,
+        rep_if.valid,
+        rep_if.data
+      };
       keep_valid = lin_valid;
       keep_u = lin_u;
       keep_y = lin_y;
+      keep_commit = ctl_if.commit;
+      keep_ready = rep_ready;
       lin_valid = !keep_valid;
       lin_u = ~keep_u;
       lin_y = ~keep_y;
+      ctl_if.commit = !keep_commit;
+      rep_ready = !keep_ready;
       #1;
-      if (before_flip !== {lin_rec_valid, lin_rec_u, lin_rec_checked, lin_rec_mismatch, lin_alarm})
-        $fatal(1, "[%0d] a lin_rec output or lin_alarm follows the tap in the same cycle", cycle);
+      if (before_flip !== {lin_rec_valid, lin_rec_u, lin_rec_checked, lin_rec_mismatch, lin_alarm,
+                           rep_if.valid, rep_if.data})
+        error("a lin_rec output, lin_alarm or the report follows the tap, commit or rep.ready");
       lin_valid = keep_valid;
       lin_u = keep_u;
       lin_y = keep_y;
+      ctl_if.commit = keep_commit;
+      rep_ready = keep_ready;
       n_probes++;
     end
   end
 
   // ---------------------------------------------------------------- control and result side
-  int   rep_ready_pct;
-  logic rep_ready;
   assign rep_if.ready = rep_ready;
   always @(posedge clk) rep_ready <= (rnd(0, 99) < rep_ready_pct);
 
-  // One control strobe per cycle from one process: row staging or a commit.
+  // The row READ names, a new one every cycle: the readback is checked in every cycle.
+  always @(posedge clk) ctl_if.rd_row <= 3'(rnd(0, L - 1));
+
+  // One control request at a time, in order, as cmd_rx sends them: a row strobe, a self-test
+  // strobe, or a commit request held with its k until commit_ack. After an acknowledge the next
+  // commit request waits one cycle (cmd_rx drops commit for at least a cycle).
+  localparam logic [1:0] REQ_ROW = 2'd0;
+  localparam logic [1:0] REQ_COMMIT = 2'd1;
+  localparam logic [1:0] REQ_INJ = 2'd2;
   typedef struct packed {
-    logic is_commit;
+    logic [1:0] kind;
     logic [2:0] row;
     logic [MASK_W-1:0] mask;
     logic [3:0] k;
+    logic [L-1:0] bits;
+    int start_at;  // not visible before this cycle
   } ctl_req_t;
   ctl_req_t ctl_q[$];
-  longint ctl_pushed;
-  longint ctl_issued;
+  int ctl_pushed;
+  int ctl_done;  // requests whose edge has passed
+  bit commit_on;
+  bit after_ack;
+  int commit_rise_cycle;
+  int commit_wait_max;
 
   always @(posedge clk) begin : ctl_driver
-    if (ctl_q.size() > 0) begin
-      ctl_req_t req;
-      req = ctl_q.pop_front();
-      ctl_if.row_wr <= !req.is_commit;
-      ctl_if.commit <= req.is_commit;
-      ctl_if.row_idx <= req.is_commit ? 3'($urandom()) : req.row;
-      ctl_if.row_mask <= req.is_commit ? MASK_W'($urandom()) : req.mask;
-      ctl_if.commit_k <= req.is_commit ? req.k : 4'($urandom());
-      ctl_issued <= ctl_issued + 1;
-    end else begin
-      ctl_if.row_wr   <= 1'b0;
+    ctl_req_t req;
+    ctl_if.row_wr   <= 1'b0;
+    ctl_if.inj_arm  <= 1'b0;
+    ctl_if.row_idx  <= 3'($urandom());
+    ctl_if.row_mask <= MASK_W'($urandom());
+    ctl_if.inj_bits <= L'($urandom());
+    if (!rst_n) begin
       ctl_if.commit   <= 1'b0;
-      ctl_if.row_idx  <= 3'($urandom());
-      ctl_if.row_mask <= MASK_W'($urandom());
       ctl_if.commit_k <= 4'($urandom());
+      commit_on = 1'b0;
+      after_ack = 1'b0;
+      ctl_q.delete();
+      ctl_done = ctl_pushed;
+    end else begin
+      if (ctl_if.row_wr || ctl_if.inj_arm) ctl_done++;
+      if (commit_on) begin
+        if (ctl_if.commit_ack) begin
+          commit_on = 1'b0;
+          after_ack = 1'b1;
+          ctl_done++;
+          if (cycle_now - commit_rise_cycle > commit_wait_max)
+            commit_wait_max = cycle_now - commit_rise_cycle;
+          ctl_if.commit   <= 1'b0;
+          ctl_if.commit_k <= 4'($urandom());
+          // A row or self-test strobe queued behind the commit goes out in the next cycle.
+          if (ctl_q.size() > 0 && ctl_q[0].kind != REQ_COMMIT && cycle_now + 1 >= ctl_q[0].start_at)
+          begin
+            req = ctl_q.pop_front();
+            ctl_if.row_wr   <= (req.kind == REQ_ROW);
+            ctl_if.inj_arm  <= (req.kind == REQ_INJ);
+            ctl_if.row_idx  <= req.row;
+            ctl_if.row_mask <= req.mask;
+            ctl_if.inj_bits <= req.bits;
+          end
+        end
+      end else begin
+        ctl_if.commit_k <= 4'($urandom());
+        if (ctl_q.size() > 0 && cycle_now + 1 >= ctl_q[0].start_at &&
+            !(after_ack && ctl_q[0].kind == REQ_COMMIT)) begin
+          req = ctl_q.pop_front();
+          case (req.kind)
+            REQ_ROW: begin
+              ctl_if.row_wr   <= 1'b1;
+              ctl_if.row_idx  <= req.row;
+              ctl_if.row_mask <= req.mask;
+            end
+            REQ_INJ: begin
+              ctl_if.inj_arm  <= 1'b1;
+              ctl_if.inj_bits <= req.bits;
+            end
+            default: begin
+              ctl_if.commit   <= 1'b1;
+              ctl_if.commit_k <= req.k;
+              commit_on = 1'b1;
+              commit_rise_cycle = cycle_now + 1;
+            end
+          endcase
+        end
+        after_ack = 1'b0;
+      end
     end
   end
 
-  // Returns at the edge where the strobe takes effect.
-  task automatic issue(ctl_req_t req);
-    longint id;
-    id = ctl_pushed;
-    ctl_pushed++;
+  function automatic ctl_req_t new_req(logic [1:0] kind);
+    ctl_req_t req;
+    req = '0;
+    req.kind = kind;
+    req.start_at = 0;
+    return req;
+  endfunction
+
+  // Queues a request; returns its number.
+  function automatic int push_req(ctl_req_t req);
     ctl_q.push_back(req);
-    @(posedge clk);
-    while (ctl_issued <= id) @(posedge clk);
-    @(posedge clk);
+    ctl_pushed++;
+    return ctl_pushed;
+  endfunction
+
+  // Returns at the edge where request number id takes effect.
+  task automatic wait_req(int id);
+    while (ctl_done < id) @(posedge clk);
   endtask
 
   task automatic strobe_row(int row, logic [MASK_W-1:0] mask);
     ctl_req_t req;
-    req.is_commit = 1'b0;
+    req = new_req(REQ_ROW);
     req.row = 3'(row);
     req.mask = mask;
-    req.k = '0;
-    issue(req);
+    wait_req(push_req(req));
   endtask
 
+  // A commit request; blocks until lin_chk has acknowledged it.
   task automatic strobe_commit(int k);
+    wait_req(request_commit(k));
+  endtask
+
+  function automatic int request_commit(int k, int start_at = 0);
     ctl_req_t req;
-    req.is_commit = 1'b1;
-    req.row = '0;
-    req.mask = '0;
+    req = new_req(REQ_COMMIT);
     req.k = 4'(k);
-    issue(req);
+    req.start_at = start_at;
+    return push_req(req);
+  endfunction
+
+  task automatic strobe_inj(logic [L-1:0] bits);
+    wait_req(request_inj(bits));
+  endtask
+
+  function automatic int request_inj(logic [L-1:0] bits);
+    ctl_req_t req;
+    req = new_req(REQ_INJ);
+    req.bits = bits;
+    return push_req(req);
+  endfunction
+
+  task automatic wait_ctl();
+    wait_req(ctl_pushed);
   endtask
 
   // Stages rows (with noise in the window positions the order does not use) and commits.
@@ -514,34 +622,37 @@ module tb_lin_chk;
   typedef struct packed {
     logic [L-1:0] u;
     logic [M-1:0] y;
-    longint cyc;
+    int cyc;
   } hist_t;
   hist_t hist[$];  // the last K_MAX samples, newest last
   logic [MASK_W-1:0] m_staged[L];
   logic [MASK_W-1:0] m_rows[L];
   int m_k;
-  longint m_since;  // samples taken since the last commit
+  int m_since;  // samples taken since the last commit
   bit m_alarm;
   int m_count;
   int m_count_prev;
-  logic [31:0] exp_report[$];
-  longint exp_report_due;
-  bit exp_report_seen;
+  bit m_rep_pending;  // a LIN_MISMATCH word is held
+  logic [31:0] m_rep_word;
+  bit m_inj_armed;
+  logic [L-1:0] m_inj_bits;
   bit rec_due;  // a record is due in this cycle
   logic [L-1:0] rec_u_exp;
   bit rec_checked_exp;
   bit rec_mismatch_exp;
-  longint rec_u_cycle;  // cycle of the sample whose input the due record reconstructs
-  bit rep_hold_prev;
-  logic [31:0] rep_data_prev;
+  int rec_u_cycle;  // cycle of the sample whose input the due record reconstructs
   logic rst_prev;
   bit seen_reset;
-  int count_settle;
 
   // Statistics for the report.
-  longint n_checked;
-  longint n_mismatch;
-  longint n_records;
+  int n_checked;
+  int n_mismatch;
+  int n_records;
+  int n_injected;
+  int n_inj_reported;
+  int n_inj_counted;
+  int n_commit_waits;
+  int n_first_in_commit;
   int unchecked_run;  // unchecked records since the last commit, before the first checked one
   bit counting_flush;
   int flush_log_k[$];
@@ -549,13 +660,22 @@ module tb_lin_chk;
   int lat_max[K_MAX+1];
   int lat_min[K_MAX+1];
   int lat_n[K_MAX+1];
-  longint reports_seen;
+  int reports_seen;
   logic [31:0] report_log[$];
 
-  function automatic logic [31:0] lin_verdict(longint sample, logic [L-1:0] bits);
-    longint sat;
+  // The LIN_MISMATCH verdict as the specification draws it ("Result words").
+  function automatic logic [31:0] lin_word(bit injected, int sample, logic [L-1:0] bits);
+    int sat;
     sat = (sample > SAMPLE_MAX) ? SAMPLE_MAX : sample;
-    return {2'b00, 3'd5, 19'(sat), 8'(bits)};
+    return {2'b00, 3'd5, injected, 18'(sat), 8'(bits)};
+  endfunction
+
+  // Window positions d >= k of a committed row are not used and read 0.
+  function automatic logic [MASK_W-1:0] k_mask(int k);
+    logic [MASK_W-1:0] mask;
+    mask = '0;
+    for (int d = 0; d < K_MAX; d++) if (d < k) mask[d*M+:M] = '1;
+    return mask;
   endfunction
 
   function automatic void model_reset();
@@ -569,9 +689,10 @@ module tb_lin_chk;
     m_alarm = 1'b0;
     m_count = 0;
     m_count_prev = 0;
-    exp_report.delete();
+    m_rep_pending = 1'b0;
+    m_inj_armed = 1'b0;
+    m_inj_bits = '0;
     rec_due = 1'b0;
-    rep_hold_prev = 1'b0;
     counting_flush = 1'b0;
     m_gen++;
   endfunction
@@ -582,55 +703,49 @@ module tb_lin_chk;
       flush_log_k.push_back(m_k);
       flush_log_unchecked.push_back(unchecked_run);
       if (unchecked_run != m_k - 1)
-        $fatal(
-            1,
-            "[%0d] %0d unchecked records after the commit of k=%0d, spec: k-1",
-            cycle,
-            unchecked_run,
-            m_k
-        );
+        error($sformatf(
+              "%0d unchecked records after the commit of k=%0d, spec: k-1", unchecked_run, m_k));
       counting_flush = 1'b0;
     end
   endfunction
 
   always @(posedge clk) begin : monitor
+    bit rep_held;
+    bit first_mis;
+    bit exp_ack;
     if (!rst_n) begin
       if (seen_reset && !rst_prev) begin
         if (lin_rec_valid || lin_alarm || rep_if.valid || ctl_if.armed || ctl_if.alarm
-            || ctl_if.mismatch_count != 0)
-          $fatal(1, "[%0d] in reset: record, alarm, armed, count or report not cleared", cycle);
+            || ctl_if.mismatch_count != 0 || ctl_if.inj_armed || ctl_if.order_k != 0)
+          error("in reset: record, alarm, armed, count, injection or report not cleared");
       end
       seen_reset = 1'b1;
       model_reset();
     end else if (seen_reset) begin
       // ---- the record of the previous cycle's sample
       if (!rst_prev) rec_due = 1'b0;  // a sample in the last reset cycle has no record
-      if ($isunknown(lin_rec_valid) || $isunknown(lin_alarm) || $isunknown(rep_if.valid))
-        $fatal(1, "[%0d] X on a control output", cycle);
+      void'(check_known(
+          {lin_rec_valid, lin_alarm, rep_if.valid, ctl_if.commit_ack}, "control output"
+      ));
       if (lin_rec_valid !== rec_due)
-        $fatal(
-            1,
-            "[%0d] lin_rec_valid %0d, expected %0d (one record per sample, next cycle)",
-            cycle,
-            lin_rec_valid,
-            rec_due
-        );
+        error($sformatf(
+              "lin_rec_valid %0d, expected %0d (one record per sample, next cycle)",
+              lin_rec_valid,
+              rec_due
+              ));
       if (rec_due) begin
         n_records++;
         if (lin_rec_checked !== rec_checked_exp || lin_rec_mismatch !== rec_mismatch_exp)
-          $fatal(
-              1,
-              "[%0d] record checked/mismatch %0d/%0d, expected %0d/%0d (k=%0d, since=%0d)",
-              cycle,
-              lin_rec_checked,
-              lin_rec_mismatch,
-              rec_checked_exp,
-              rec_mismatch_exp,
-              m_k,
-              m_since
-          );
-        if (rec_checked_exp && lin_rec_u !== rec_u_exp)
-          $fatal(1, "[%0d] lin_rec_u %b, expected %b", cycle, lin_rec_u, rec_u_exp);
+          error($sformatf(
+                "record checked/mismatch %0d/%0d, expected %0d/%0d (k=%0d, since=%0d)",
+                lin_rec_checked,
+                lin_rec_mismatch,
+                rec_checked_exp,
+                rec_mismatch_exp,
+                m_k_of_rec,
+                m_since
+                ));
+        if (rec_checked_exp) void'(check_eq(lin_rec_u, rec_u_exp, "lin_rec_u"));
         if (rec_checked_exp) begin
           n_checked++;
           if (rec_gen == m_gen) finish_flush_count();
@@ -638,58 +753,57 @@ module tb_lin_chk;
           unchecked_run++;
         end
         if (rec_mismatch_exp) begin
-          longint lat;
+          int lat;
           n_mismatch++;
-          lat = cycle - rec_u_cycle;
-          if (lat < lat_min[m_k_of_rec]) lat_min[m_k_of_rec] = int'(lat);
-          if (lat > lat_max[m_k_of_rec]) lat_max[m_k_of_rec] = int'(lat);
+          lat = cycle_now - rec_u_cycle;
+          if (lat < lat_min[m_k_of_rec]) lat_min[m_k_of_rec] = lat;
+          if (lat > lat_max[m_k_of_rec]) lat_max[m_k_of_rec] = lat;
           lat_n[m_k_of_rec]++;
         end
       end
       if (lin_alarm !== m_alarm || ctl_if.alarm !== m_alarm)
-        $fatal(
-            1,
-            "[%0d] lin_alarm %0d / ctl.alarm %0d, expected %0d",
-            cycle,
-            lin_alarm,
-            ctl_if.alarm,
-            m_alarm
-        );
+        error($sformatf(
+              "lin_alarm %0d / ctl.alarm %0d, expected %0d", lin_alarm, ctl_if.alarm, m_alarm));
       if (ctl_if.armed !== (m_k != 0))
-        $fatal(1, "[%0d] armed %0d, expected %0d", cycle, ctl_if.armed, m_k != 0);
+        error($sformatf("armed %0d, expected %0d", ctl_if.armed, m_k != 0));
       // The count may follow its record by one cycle.
-      if (ctl_if.mismatch_count != 7'(m_count) && ctl_if.mismatch_count != 7'(m_count_prev))
-        $fatal(1, "[%0d] mismatch_count %0d, expected %0d", cycle, ctl_if.mismatch_count, m_count);
+      if (ctl_if.mismatch_count != 6'(m_count) && ctl_if.mismatch_count != 6'(m_count_prev))
+        error($sformatf("mismatch_count %0d, expected %0d", ctl_if.mismatch_count, m_count));
       m_count_prev = m_count;
 
-      // ---- report stream
-      if (rep_hold_prev && (!rep_if.valid || rep_if.data !== rep_data_prev))
-        $fatal(1, "[%0d] LIN_MISMATCH word withdrawn or changed under back-pressure", cycle);
-      if (rep_if.valid) begin
-        if (exp_report.size() == 0)
-          $fatal(1, "[%0d] unexpected LIN_MISMATCH word %h", cycle, rep_if.data);
-        exp_report_seen = 1'b1;
+      // ---- readback: the rows in host layout, k and the armed injection
+      void'(check_eq(ctl_if.order_k, 4'(m_k), "order_k"));
+      void'(check_eq(ctl_if.inj_armed, m_inj_armed, "inj_armed"));
+      if (m_inj_armed) void'(check_eq(ctl_if.inj_pending_bits, m_inj_bits, "inj_pending_bits"));
+      if (int'(ctl_if.rd_row) < L) begin
+        void'(check_eq(ctl_if.rd_staged_mask, m_staged[ctl_if.rd_row], "rd_staged_mask"));
+        void'(check_eq(
+            ctl_if.rd_active_mask, m_rows[ctl_if.rd_row] & k_mask(m_k), "rd_active_mask"
+        ));
+      end
+
+      // ---- report stream: the held word is valid from the cycle of its record until taken
+      rep_held = m_rep_pending;
+      if (rep_if.valid !== m_rep_pending)
+        error($sformatf("rep.valid %0d, expected %0d", rep_if.valid, m_rep_pending));
+      if (rep_if.valid && m_rep_pending) begin
+        void'(check_eq(rep_if.data, m_rep_word, "LIN_MISMATCH word"));
         if (rep_if.ready) begin
-          logic [31:0] word;
-          word = exp_report.pop_front();
           report_log.push_back(rep_if.data);
           reports_seen++;
-          if (rep_if.data !== word)
-            $fatal(1, "[%0d] LIN_MISMATCH word %h, expected %h", cycle, rep_if.data, word);
+          m_rep_pending = 1'b0;
         end
       end
-      rep_hold_prev = rep_if.valid && !rep_if.ready;
-      rep_data_prev = rep_if.data;
-      if (exp_report.size() > 0 && !exp_report_seen && cycle > exp_report_due)
-        $fatal(1, "[%0d] LIN_MISMATCH word %h not offered in time", cycle, exp_report[0]);
 
       // ---- this cycle's sample, under the configuration before this edge's commit
-      rec_due = 1'b0;
+      rec_due   = 1'b0;
+      first_mis = 1'b0;
       if (lin_valid) begin
         hist_t h;
+        bit injected;
         h.u   = lin_u;
         h.y   = lin_y;
-        h.cyc = cycle;
+        h.cyc = cycle_now;
         hist.push_back(h);
         if (hist.size() > K_MAX) void'(hist.pop_front());
         rec_due = 1'b1;
@@ -697,6 +811,7 @@ module tb_lin_chk;
         rec_mismatch_exp = 1'b0;
         m_k_of_rec = m_k;
         rec_gen = m_gen;
+        injected = 1'b0;
         if (rec_checked_exp) begin
           logic [MASK_W-1:0] window;
           logic [L-1:0] applied;
@@ -704,54 +819,61 @@ module tb_lin_chk;
           for (int d = 0; d < m_k; d++)
           for (int j = 0; j < M; j++) window[d*M+j] = hist[hist.size()-m_k+d].y[j];
           for (int i = 0; i < L; i++) rec_u_exp[i] = ^(m_rows[i] & window);
+          // The armed self-test inverts its bits in the first checked record after arming.
+          if (m_inj_armed) begin
+            rec_u_exp = rec_u_exp ^ m_inj_bits;
+            injected = 1'b1;
+            m_inj_armed = 1'b0;
+            m_inj_bits = '0;
+            n_injected++;
+          end
           applied = hist[hist.size()-m_k].u;
           rec_u_cycle = hist[hist.size()-m_k].cyc;
           rec_mismatch_exp = (rec_u_exp != applied);
           if (debug_on && rec_mismatch_exp)
             $display(
-                "[%0d] model mismatch: k=%0d since=%0d window=%h rows=%h,%h u'=%b u=%b s=%b",
-                cycle,
+                "[%0d] model mismatch: k=%0d since=%0d window=%h u'=%b u=%b injected=%0d",
+                cycle_now,
                 m_k,
                 m_since,
                 window,
-                m_rows[0],
-                m_rows[1],
                 rec_u_exp,
                 applied,
-                sys_s
+                injected
             );
           if (rec_mismatch_exp) begin
             if (!m_alarm) begin
-              m_alarm = 1'b1;
-              if (exp_report.size() == 0) begin
-                exp_report.push_back(lin_verdict(m_since + 1 - m_k, applied ^ rec_u_exp));
-                exp_report_due  = cycle + REPORT_LAT;
-                exp_report_seen = 1'b0;
-              end else if (m_count < 127) begin
-                m_count++;
-              end
-            end else if (m_count < 127) begin
-              m_count++;
+              m_alarm   = 1'b1;
+              first_mis = 1'b1;
+              if (m_rep_pending) error("model: a first mismatch while a report is held");
+              m_rep_pending = 1'b1;
+              m_rep_word = lin_word(injected, m_since + 1 - m_k, applied ^ rec_u_exp);
+              if (injected) n_inj_reported++;
+            end else begin
+              if (m_count < COUNT_MAX) m_count++;
+              if (injected) n_inj_counted++;
             end
           end
         end
         m_since++;
       end
 
-      // ---- control strobes take effect at this edge
-      if (ctl_if.commit && ctl_if.row_wr) $fatal(1, "bench: row and commit strobes in one cycle");
-      if (ctl_if.row_wr) m_staged[ctl_if.row_idx] = ctl_if.row_mask;
-      if (debug_on && (ctl_if.row_wr || ctl_if.commit))
-        $display(
-            "[%0d] row_wr %0d idx %0d mask %h commit %0d k %0d",
-            cycle,
-            ctl_if.row_wr,
-            ctl_if.row_idx,
-            ctl_if.row_mask,
-            ctl_if.commit,
-            ctl_if.commit_k
-        );
+      // ---- the commit: acknowledged in the first cycle of the request with no report held
+      // and no first mismatch in the cycle's sample
       if (ctl_if.commit) begin
+        exp_ack = !rep_held && !first_mis;
+        if (first_mis) n_first_in_commit++;
+        if (!exp_ack) n_commit_waits++;
+        if (ctl_if.commit_ack !== exp_ack)
+          error($sformatf(
+                "commit_ack %0d, expected %0d (report held %0d, first mismatch in the cycle %0d)",
+                ctl_if.commit_ack,
+                exp_ack,
+                rep_held,
+                first_mis
+                ));
+      end
+      if (ctl_if.commit && ctl_if.commit_ack) begin
         counting_flush = 1'b0;  // a commit inside the flush ends that count unfinished
         m_gen++;
         for (int i = 0; i < L; i++) m_rows[i] = m_staged[i];
@@ -760,31 +882,51 @@ module tb_lin_chk;
         m_alarm = 1'b0;
         m_count = 0;
         m_count_prev = 0;
+        m_inj_armed = 1'b0;
+        m_inj_bits = '0;
         unchecked_run = 0;
         counting_flush = (m_k > 0);
       end
+      // ---- strobes take effect at this edge
+      if (ctl_if.row_wr) m_staged[ctl_if.row_idx] = ctl_if.row_mask;
+      if (ctl_if.inj_arm) begin
+        if (ctl_if.commit) error("bench: self-test strobe during a commit request");
+        m_inj_armed = 1'b1;
+        m_inj_bits  = ctl_if.inj_bits;
+      end
+      if (debug_on && (ctl_if.row_wr || ctl_if.commit || ctl_if.inj_arm))
+        $display(
+            "[%0d] row_wr %0d idx %0d mask %h commit %0d/%0d k %0d inj_arm %0d bits %b",
+            cycle_now,
+            ctl_if.row_wr,
+            ctl_if.row_idx,
+            ctl_if.row_mask,
+            ctl_if.commit,
+            ctl_if.commit_ack,
+            ctl_if.commit_k,
+            ctl_if.inj_arm,
+            ctl_if.inj_bits
+        );
     end
     rst_prev = rst_n;
   end
 
   // ---------------------------------------------------------------- test tasks
   task automatic apply_reset(int cycles);
-    rst_n <= 1'b0;
-    $display("[%0d] reset for %0d cycles", cycle + 1, cycles);
+    $display("[%0d] reset for %0d cycles", cycle_now + 1, cycles);
     $fflush();
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
+    cr.reset(cycles);
     @(posedge clk);
   endtask
 
   task automatic run_samples(int count);
-    longint target;
+    int target;
     target = n_samples + count;
     while (n_samples < target) @(posedge clk);
   endtask
 
   task automatic wait_reports();
-    while (exp_report.size() > 0) @(posedge clk);
+    while (m_rep_pending) @(posedge clk);
     repeat (2) @(posedge clk);
   endtask
 
@@ -797,14 +939,31 @@ module tb_lin_chk;
 
   task automatic expect_report(logic [31:0] word, string what);
     logic [31:0] got;
-    if (report_log.size() == 0) $fatal(1, "%s: no LIN_MISMATCH word, expected %h", what, word);
+    if (report_log.size() == 0) begin
+      error($sformatf("%s: no LIN_MISMATCH word, expected %h", what, word));
+      return;
+    end
     got = report_log.pop_front();
-    if (got !== word) $fatal(1, "%s: LIN_MISMATCH word %h, expected %h", what, got, word);
+    void'(check_eq(got, word, what));
     $display("%s: LIN_MISMATCH %h", what, got);
   endtask
 
   task automatic expect_no_report(string what);
-    if (report_log.size() != 0) $fatal(1, "%s: unexpected LIN_MISMATCH %h", what, report_log[0]);
+    if (!check(report_log.size() == 0, $sformatf("%s: unexpected LIN_MISMATCH", what)))
+      $display("  %h", report_log[0]);
+    report_log.delete();
+  endtask
+
+  // Samples of the automaton for direct_q, the input of sample fault_at shown XOR fault_u.
+  task automatic queue_samples(int count, int fault_at, logic [L-1:0] fault_u_mask);
+    sample_t smp;
+    for (int i = 0; i < count; i++) begin
+      smp.u = L'($urandom());
+      smp.y = sys_out(sys_s, smp.u);
+      sys_s = sys_next(sys_s, smp.u);
+      if (i == fault_at) smp.u ^= fault_u_mask;
+      direct_q.push_back(smp);
+    end
   endtask
 
   // ---------------------------------------------------------------- tests
@@ -823,12 +982,12 @@ module tb_lin_chk;
     drive_sys = 1'b1;
     gap_pct   = 30;
     run_samples(200);  // k = 0 after reset: all unchecked, no alarm
-    if (n_checked != 0) $fatal(1, "checked records while disarmed");
+    if (n_checked != 0) fatal_error($sformatf("checked records while disarmed"));
     strobe_commit(2);  // rows cleared by reset: u' = 0
     run_samples(100);
     apply_reset(3);
     run_samples(100);
-    if (ctl_if.armed) $fatal(1, "armed after reset");
+    if (ctl_if.armed) fatal_error($sformatf("armed after reset"));
   endtask
 
   task automatic t_lecture_example();
@@ -851,15 +1010,14 @@ module tb_lin_chk;
       if (lin_rec_valid) begin
         rec_seen++;
         if (rec_seen == 1 && lin_rec_checked)
-          $fatal(1, "record of y(0) must be unchecked (k-1 = 1)");
+          fatal_error($sformatf("record of y(0) must be unchecked (k-1 = 1)"));
         if (rec_seen == 2 && (!lin_rec_checked || lin_rec_mismatch || lin_rec_u !== 2'b01))
-          $fatal(
-              1,
-              "lecture example: record checked/mismatch/u %0d/%0d/%b, expected 1/0/01",
-              lin_rec_checked,
-              lin_rec_mismatch,
-              lin_rec_u
-          );
+          fatal_error($sformatf(
+                      "lecture example: record checked/mismatch/u %0d/%0d/%b, expected 1/0/01",
+                      lin_rec_checked,
+                      lin_rec_mismatch,
+                      lin_rec_u
+                      ));
       end
     end
     $display("lecture example: y(0)=(1,0,0,0), y(1)=0 gives lin_rec_u=%b, u(0)=(1,0), checked",
@@ -880,8 +1038,8 @@ module tb_lin_chk;
     // The lecture's automaton itself, from random states, with random inputs.
     lecture_system();
     order = min_order();
-    if (order != 2) $fatal(1, "bench: lecture automaton order %0d, expected 2", order);
-    if (!solve_rows(2, 1'b0)) $fatal(1, "bench: no rows for the lecture automaton");
+    if (order != 2) fatal_error($sformatf("bench: lecture automaton order %0d, expected 2", order));
+    if (!solve_rows(2, 1'b0)) fatal_error($sformatf("bench: no rows for the lecture automaton"));
     $display("bench elimination on the lecture automaton: order 2, rows %h %h", sol_rows[0],
              sol_rows[1]);
     sol_rows[0] = 16'h0081;
@@ -893,7 +1051,7 @@ module tb_lin_chk;
     drive_sys = 1'b0;
     wait_reports();
     expect_no_report("lecture automaton, 3000 samples");
-    if (n_mismatch != 1) $fatal(1, "mismatches on the healthy lecture automaton");
+    if (n_mismatch != 1) fatal_error($sformatf("mismatches on the healthy lecture automaton"));
   endtask
 
   task automatic t_healthy();
@@ -914,7 +1072,7 @@ module tb_lin_chk;
     drive_sys = 1'b0;
     wait_reports();
     expect_no_report("healthy automata");
-    if (n_mismatch != 0) $fatal(1, "mismatch on a healthy block");
+    if (n_mismatch != 0) fatal_error($sformatf("mismatch on a healthy block"));
     $display("healthy: %0d records, %0d checked, 0 mismatches", n_records, n_checked);
   endtask
 
@@ -925,13 +1083,13 @@ module tb_lin_chk;
       new_block(k, k, 1'b1);
       run_samples(20);
       for (int f = 0; f < 40; f++) begin
-        longint mism_before;
+        int mism_before;
         mism_before = n_mismatch;
         if (f % 2 == 0) inject('0, L'(rnd(1, 2 ** L - 1)));
         else inject(M'(rnd(1, 2 ** M - 1)), '0);
         run_samples(K_MAX + 3);
         if (f % 2 == 0 && n_mismatch == mism_before)
-          $fatal(1, "input fault at k=%0d not flagged", k);
+          fatal_error($sformatf("input fault at k=%0d not flagged", k));
       end
       run_samples(10);
     end
@@ -940,32 +1098,31 @@ module tb_lin_chk;
     for (int k = 1; k <= K_MAX; k++) begin
       $display("k=%0d: mismatch %0d cycles after the input's sample (%0d records, target k+1=%0d)",
                k, lat_max[k], lat_n[k], k + 1);
-      if (lat_n[k] == 0) $fatal(1, "no mismatch measured at k=%0d", k);
+      if (lat_n[k] == 0) fatal_error($sformatf("no mismatch measured at k=%0d", k));
       if (lat_max[k] > k + 1 || lat_min[k] != lat_max[k])
-        $fatal(1, "latency %0d..%0d at k=%0d, target k+1", lat_min[k], lat_max[k], k);
+        fatal_error($sformatf("latency %0d..%0d at k=%0d, target k+1", lat_min[k], lat_max[k], k));
     end
-    if (port_lat_n == 0) $fatal(1, "no input-tap fault measured on the port");
+    if (port_lat_n == 0) fatal_error($sformatf("no input-tap fault measured on the port"));
     $display("input-tap faults: lin_rec_mismatch %0d..%0d cycles after the faulted sample (%0d)",
              port_lat_min, port_lat_max, port_lat_n);
   endtask
 
   // Port-level latency of input-tap faults, from the faulted sample to the next mismatch the
-  // DUT shows (samples every cycle, one fault in flight).
+  // DUT shows (samples every cycle_now, one fault in flight).
   int port_lat_min;
   int port_lat_max;
   int port_lat_n;
   always @(posedge clk) begin : port_latency
     if (measure_port_lat && rst_n && lin_rec_valid && lin_rec_mismatch &&
         fault_cycle_q.size() > 0) begin
-      longint lat;
-      lat = cycle - fault_cycle_q.pop_front();
+      int lat;
+      lat = cycle_now - fault_cycle_q.pop_front();
       if (lat < port_lat_min) port_lat_min = int'(lat);
       if (lat > port_lat_max) port_lat_max = int'(lat);
       port_lat_n++;
       if (lat > m_k + 1)
-        $fatal(
-            1, "[%0d] input fault flagged %0d cycles after its sample, k+1=%0d", cycle, lat, m_k + 1
-        );
+        fatal_error($sformatf(
+                    "input fault flagged %0d cycles after its sample, k+1=%0d", lat, m_k + 1));
     end
   end
 
@@ -1007,9 +1164,9 @@ module tb_lin_chk;
       bit seen;
       seen = 1'b0;
       foreach (flush_log_k[i]) if (flush_log_k[i] == k) seen = 1'b1;
-      if (!seen) $fatal(1, "no flush measured at k=%0d", k);
+      if (!seen) fatal_error($sformatf("no flush measured at k=%0d", k));
     end
-    if (n_mismatch != 0) $fatal(1, "mismatch across commits of a healthy block");
+    if (n_mismatch != 0) fatal_error($sformatf("mismatch across commits of a healthy block"));
   endtask
 
   task automatic t_first_checked();
@@ -1030,7 +1187,7 @@ module tb_lin_chk;
       run_samples(K_MAX + 4);
       drive_sys = 1'b0;
       wait_reports();
-      expect_report({2'b00, 3'd5, 19'd0, 8'h01}, $sformatf("k=%0d fault in the first sample", k));
+      expect_report(lin_word(0, 0, 2'b01), $sformatf("k=%0d fault in the first sample", k));
       // Output fault in the newest sample of the first checked window, on a bit a row uses.
       row_i = -1;
       bit_j = 0;
@@ -1040,7 +1197,7 @@ module tb_lin_chk;
         row_i = i;
         bit_j = j;
       end
-      if (row_i < 0) $fatal(1, "bench: order-%0d rows do not use position k-1", k);
+      if (row_i < 0) fatal_error($sformatf("bench: order-%0d rows do not use position k-1", k));
       for (int i = 0; i < L; i++) bits[i] = sol_rows[i][(k-1)*M+bit_j];
       strobe_commit(k);
       repeat (k - 1) begin
@@ -1057,7 +1214,7 @@ module tb_lin_chk;
       run_samples(K_MAX + 4);
       drive_sys = 1'b0;
       wait_reports();
-      expect_report({2'b00, 3'd5, 19'd0, 8'(bits)}, $sformatf(
+      expect_report(lin_word(0, 0, bits), $sformatf(
                     "k=%0d output fault in the first checked sample", k));
     end
   endtask
@@ -1065,11 +1222,11 @@ module tb_lin_chk;
   task automatic t_gaps();
     gap_pct = 50;
     for (int k = 1; k <= K_MAX; k++) begin
-      longint mism_start;
+      int mism_start;
       new_block(k, k, 1'b1);
       mism_start = n_mismatch;
       run_samples(500);
-      if (n_mismatch != mism_start) $fatal(1, "mismatch with gaps on a healthy block");
+      if (n_mismatch != mism_start) fatal_error($sformatf("mismatch with gaps on a healthy block"));
       for (int f = 0; f < 10; f++) begin
         inject(M'($urandom()), L'(rnd(1, 2 ** L - 1)));
         run_samples(K_MAX + 2);
@@ -1079,7 +1236,7 @@ module tb_lin_chk;
     drive_sys = 1'b0;
     wait_reports();
     if (report_log.size() != K_MAX)
-      $fatal(1, "%0d reports, one per commit expected", report_log.size());
+      fatal_error($sformatf("%0d reports, one per commit expected", report_log.size()));
   endtask
 
   task automatic t_disarm();
@@ -1088,18 +1245,18 @@ module tb_lin_chk;
     run_samples(20);
     inject('0, 2'b10);
     run_samples(10);
-    if (!lin_alarm) $fatal(1, "no alarm after a fault");
+    if (!lin_alarm) fatal_error($sformatf("no alarm after a fault"));
     strobe_commit(0);  // disarms, clears the alarm
     run_samples(50);
     for (int f = 0; f < 20; f++) begin
       inject(M'($urandom()), L'($urandom() | 1));
       run_samples(3);
     end
-    if (lin_alarm || ctl_if.armed) $fatal(1, "alarm or armed with k=0");
+    if (lin_alarm || ctl_if.armed) fatal_error($sformatf("alarm or armed with k=0"));
     drive_sys = 1'b0;
     wait_reports();
     if (report_log.size() != 1 || report_log[0][31:27] != 5'b00101 || report_log[0][7:0] != 8'h02)
-      $fatal(1, "expected one LIN_MISMATCH with bits 02 from before the disarm");
+      fatal_error($sformatf("expected one LIN_MISMATCH with bits 02 from before the disarm"));
     $display("fault before disarm: LIN_MISMATCH %h", report_log[0]);
     void'(report_log.pop_front());
   endtask
@@ -1108,56 +1265,59 @@ module tb_lin_chk;
     gap_pct = 0;
     new_block(3, 3, 1'b0);
     run_samples(40);
-    // 200 faults after one commit: one verdict, the rest counted up to 127.
+    // 200 faults after one commit: one verdict, the rest counted up to the 6-bit maximum.
     for (int f = 0; f < 200; f++) begin
       inject('0, L'(rnd(1, 2 ** L - 1)));
       run_samples(rnd(0, 3));
     end
     run_samples(10);
-    if (ctl_if.mismatch_count != 127)
-      $fatal(1, "mismatch count %0d, expected 127", ctl_if.mismatch_count);
-    if (!lin_alarm) $fatal(1, "alarm not sticky");
+    void'(check_eq(ctl_if.mismatch_count, COUNT_MAX, "saturated mismatch count"));
+    if (!lin_alarm) fatal_error($sformatf("alarm not sticky"));
     wait_reports();
     if (report_log.size() != 1)
-      $fatal(1, "%0d LIN_MISMATCH words for one commit", report_log.size());
+      fatal_error($sformatf("%0d LIN_MISMATCH words for one commit", report_log.size()));
     void'(report_log.pop_front());
     // A new commit clears the alarm and count; the next fault is reported again.
     strobe_commit(3);
     run_samples(100);
-    if (lin_alarm || ctl_if.mismatch_count != 0) $fatal(1, "alarm/count not cleared by commit");
+    if (lin_alarm || ctl_if.mismatch_count != 0)
+      fatal_error($sformatf("alarm/count not cleared by commit"));
     inject('0, 2'b11);
     run_samples(10);
     wait_reports();
-    if (report_log.size() != 1) $fatal(1, "no LIN_MISMATCH after the second commit");
-    $display("second commit: LIN_MISMATCH %h (sample %0d)", report_log[0], report_log[0][26:8]);
-    if (report_log[0][7:0] != 8'h03) $fatal(1, "bits %h, expected 03", report_log[0][7:0]);
+    if (report_log.size() != 1) fatal_error($sformatf("no LIN_MISMATCH after the second commit"));
+    $display("second commit: LIN_MISMATCH %h (sample %0d)", report_log[0], report_log[0][25:8]);
+    if (report_log[0][7:0] != 8'h03)
+      fatal_error($sformatf("bits %h, expected 03", report_log[0][7:0]));
     void'(report_log.pop_front());
-    // A report still pending at a new commit's first mismatch is kept; that mismatch is
-    // counted.
+    // A report held by res at a new commit request: the commit waits until it is taken (the
+    // monitor checks commit_ack in every cycle), and mismatches meanwhile are the old
+    // configuration's, counted.
     rep_ready_pct = 0;
     strobe_commit(3);
     run_samples(10);
     inject('0, 2'b01);
     run_samples(10);
-    strobe_commit(3);
+    void'(request_commit(3));
     run_samples(10);
     inject('0, 2'b10);
     run_samples(10);
-    if (!lin_alarm || ctl_if.mismatch_count != 1)
-      $fatal(
-          1,
-          "pending report: alarm %0d count %0d, expected 1 and 1",
-          lin_alarm,
-          ctl_if.mismatch_count
-      );
-    run_samples(200);  // records go on while the report waits
+    if (!lin_alarm || ctl_if.mismatch_count != 1 || !ctl_if.commit)
+      error($sformatf(
+            "held report: alarm %0d count %0d commit %0d, expected 1, 1, 1",
+            lin_alarm,
+            ctl_if.mismatch_count,
+            ctl_if.commit
+            ));
+    run_samples(200);  // records go on while the report and the commit wait
     rep_ready_pct = 100;
+    wait_ctl();
     drive_sys = 1'b0;
     wait_reports();
     repeat (10) @(posedge clk);
     if (report_log.size() != 1)
-      $fatal(1, "%0d reports for two commits with one pending", report_log.size());
-    if (report_log[0][7:0] != 8'h01) $fatal(1, "the kept report is not the first one");
+      fatal_error($sformatf("%0d reports for two commits with one held", report_log.size()));
+    if (report_log[0][7:0] != 8'h01) fatal_error($sformatf("the held report is not the first one"));
     void'(report_log.pop_front());
   endtask
 
@@ -1182,7 +1342,7 @@ module tb_lin_chk;
     while (direct_q.size() > 0) @(posedge clk);
     repeat (4) @(posedge clk);
     wait_reports();
-    expect_report({2'b00, 3'd5, 19'd1000, 8'h01}, "fault in sample 1000");
+    expect_report(lin_word(0, 1000, 2'b01), "fault in sample 1000");
     strobe_commit(1);
     drive_sys = 1'b1;
     run_samples(SAMPLE_MAX + 100);
@@ -1190,7 +1350,7 @@ module tb_lin_chk;
     run_samples(4);
     drive_sys = 1'b0;
     wait_reports();
-    expect_report({2'b00, 3'd5, 19'(SAMPLE_MAX), 8'h02}, "sample index saturated");
+    expect_report(lin_word(0, SAMPLE_MAX, 2'b10), "sample index saturated");
   endtask
 
   task automatic t_staged_rows();
@@ -1202,20 +1362,20 @@ module tb_lin_chk;
     // Staging other rows does not touch the active ones.
     for (int i = 0; i < L; i++) strobe_row(i, MASK_W'($urandom()));
     run_samples(200);
-    if (n_mismatch != 0) $fatal(1, "staged rows leaked into the active network");
+    if (n_mismatch != 0) fatal_error($sformatf("staged rows leaked into the active network"));
     // Staged rows are kept across commits.
     for (int i = 0; i < L; i++) strobe_row(i, good[i]);
     strobe_commit(2);
     run_samples(50);
     strobe_commit(3);  // the same staged rows, a longer window
     run_samples(200);
-    if (n_mismatch != 0) $fatal(1, "staged rows not kept across commits");
+    if (n_mismatch != 0) fatal_error($sformatf("staged rows not kept across commits"));
     strobe_row(0, '0);
     strobe_commit(2);  // row 0 now zero: mismatches wherever u1 = 1
     run_samples(200);
     drive_sys = 1'b0;
     wait_reports();
-    if (n_mismatch == 0) $fatal(1, "a zero row did not mismatch");
+    if (n_mismatch == 0) fatal_error($sformatf("a zero row did not mismatch"));
   endtask
 
   task automatic t_reset_mid();
@@ -1232,7 +1392,7 @@ module tb_lin_chk;
       report_log.delete();
       run_samples(50);
       if (ctl_if.armed || lin_alarm || ctl_if.mismatch_count != 0)
-        $fatal(1, "reset did not disarm");
+        fatal_error($sformatf("reset did not disarm"));
       // Reset cleared the staged rows: a commit without staging runs zero rows.
       drive_sys = 1'b0;
       strobe_commit(1);
@@ -1241,13 +1401,14 @@ module tb_lin_chk;
       rep_ready_pct = 100;
       drive_sys = 1'b0;
       wait_reports();
-      if (report_log.size() != 1) $fatal(1, "zero rows after reset: expected one LIN_MISMATCH");
+      if (report_log.size() != 1)
+        fatal_error($sformatf("zero rows after reset: expected one LIN_MISMATCH"));
       report_log.delete();
     end
   endtask
 
   task automatic t_random(int samples);
-    longint target;
+    int target;
     bit healthy;
     gap_pct = rnd(0, 40);
     rep_ready_pct = rnd(20, 100);
@@ -1289,21 +1450,298 @@ module tb_lin_chk;
     wait_reports();
   endtask
 
-  // ---------------------------------------------------------------- main
-  longint max_cycles;
-  initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
-    repeat (max_cycles) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles", max_cycles);
-  end
+  // ---------------------------------------------------------------- tests of the release features
+  // The commit wait: no commit while a report is held; a first mismatch in the cycle of the
+  // request is the old configuration's and the commit waits for its verdict to be taken. The
+  // monitor checks commit_ack against the model in every cycle of every request.
+  task automatic t_commit_wait();
+    int e;
+    gap_pct = 0;
+    new_block(2, 2, 1'b0);
+    run_samples(20);
+    // Report held by res across a commit request.
+    rep_ready_pct = 0;
+    inject('0, 2'b01);
+    run_samples(5);
+    void'(check(rep_if.valid && lin_alarm, "no report held after a fault"));
+    void'(request_commit(3));
+    run_samples(60);
+    void'(check(ctl_if.commit && m_k == 2, "commit taken while a report is held"));
+    inject('0, 2'b10);
+    run_samples(5);
+    rep_ready_pct = 100;
+    wait_ctl();
+    void'(check(m_k == 3 && !lin_alarm, "commit not taken after the report"));
+    wait_reports();
+    expect_report(lin_word(0, report_log.size() > 0 ? int'(report_log[0][25:8]) : 0, 2'b01),
+                  "report held across the commit request");
+    // A first mismatch at every offset from -2 to +2 cycles of the first cycle of the request,
+    // at every k, res ready at once or late.
+    for (int k = 1; k <= K_MAX; k++) begin
+      new_block(k, k, 1'b0);  // an automaton of order k, its rows staged
+      for (int offset = -2; offset <= 2; offset++) begin
+        for (int late = 0; late < 2; late++) begin
+          int fault_at;
+          drive_sys = 1'b0;
+          repeat (K_MAX + 2) @(posedge clk);
+          wait_reports();
+          report_log.delete();
+          strobe_commit(k);
+          rep_ready_pct = late ? 0 : 100;
+          // Queued between the edges, the tap shows sample i in cycle e+1+i; a fault on the
+          // input of sample fault_at is flagged on the record of sample fault_at+k-1.
+          @(negedge clk);
+          fault_at = K_MAX + 3;
+          e = cycle_now;
+          queue_samples(fault_at + k + 12, fault_at, 2'b01);
+          void'(request_commit(k, e + 1 + fault_at + k - 1 + offset));
+          repeat (fault_at + k + 6) @(posedge clk);
+          if (late) begin
+            repeat (7) @(posedge clk);
+            rep_ready_pct = 100;
+          end
+          wait_ctl();
+          while (direct_q.size() > 0) @(posedge clk);
+          repeat (K_MAX + 2) @(posedge clk);
+          wait_reports();
+          // A request from the cycle of the first mismatch on waits for its verdict, so the
+          // fault is always reported; an earlier commit may flush it (the model has the rest).
+          if (offset >= 0)
+            void'(check(
+                report_log.size() == 1,
+                $sformatf(
+                    "k=%0d offset %0d: %0d LIN_MISMATCH words for one fault",
+                    k,
+                    offset,
+                    report_log.size())
+            ));
+          report_log.delete();
+        end
+      end
+    end
+    $display("commit requests that waited: %0d cycles; first mismatch in a request cycle: %0d",
+             n_commit_waits, n_first_in_commit);
+    void'(check(n_first_in_commit >= K_MAX * 2, "first mismatch in the commit cycle too rarely"));
+    // Commits while faults and back-pressure come at random.
+    rep_ready_pct = 30;
+    gap_pct = 20;
+    new_block(3, 3, 1'b0);
+    for (int i = 0; i < 100; i++) begin
+      if (rnd(0, 1)) inject('0, L'(rnd(1, 2 ** L - 1)));
+      void'(request_commit(3, cycle_now + rnd(1, 6)));
+      run_samples(rnd(0, 8));
+      wait_ctl();
+    end
+    rep_ready_pct = 100;
+    drive_sys = 1'b0;
+    wait_reports();
+    report_log.delete();
+    $display("longest commit wait: %0d cycles", commit_wait_max);
+  endtask
 
+  // The self-test at every k: the first checked record after the arming edge has the bits
+  // inverted; it is reported with IJ = 1 when it is the first mismatch, counted otherwise.
+  task automatic t_self_test();
+    int count_before;
+    for (int round = 0; round < 2; round++) begin
+      gap_pct = round ? 50 : 0;
+      for (int k = 1; k <= K_MAX; k++) begin
+        logic [L-1:0] bits;
+        new_block(k, k, 1'b1);
+        run_samples(20);
+        bits = L'(rnd(1, 2 ** L - 1));
+        strobe_inj(bits);
+        void'(check(ctl_if.inj_armed && ctl_if.inj_pending_bits == bits, "injection not armed"));
+        run_samples(K_MAX + 3);
+        wait_reports();
+        void'(check(!ctl_if.inj_armed, "injection not used"));
+        void'(check(
+            report_log.size() == 1 && report_log[0][26] && report_log[0][7:0] == 8'(bits),
+            $sformatf(
+                "k=%0d: no LIN_MISMATCH with IJ and bits %b", k, bits)
+        ));
+        report_log.delete();
+        // With the alarm up, an injection is counted, not reported.
+        count_before = ctl_if.mismatch_count;
+        strobe_inj(L'(rnd(1, 2 ** L - 1)));
+        run_samples(K_MAX + 3);
+        void'(check(
+            ctl_if.mismatch_count == count_before + 1, "injection with the alarm up not counted"
+        ));
+        repeat (3) @(posedge clk);
+        expect_no_report("injection with the alarm up");
+      end
+    end
+    drive_sys = 1'b0;
+  endtask
+
+  // Armed during the flush after a commit: it skips the k-1 unchecked records and applies to
+  // the first checked one, whose verdict has sample 0 (spec, timing diagram for k = 3).
+  task automatic t_self_test_flush();
+    for (int gaps = 0; gaps < 2; gaps++) begin
+      gap_pct = gaps ? 60 : 0;
+      for (int k = 1; k <= K_MAX; k++) begin
+        logic [L-1:0] bits;
+        new_block(k, k, 1'b0);
+        bits = L'(rnd(1, 2 ** L - 1));
+        // Samples flow through the commit; the self-test strobe, queued behind the request, is
+        // in the cycle after the commit edge, with the first sample of the new configuration.
+        // At k = 1 that sample is already checked, so the injection goes to the next one.
+        void'(request_commit(k));
+        strobe_inj(bits);
+        run_samples(K_MAX + 4);
+        wait_reports();
+        if (gaps == 0)
+          expect_report(lin_word(1, (k == 1) ? 1 : 0, bits), $sformatf(
+                        "k=%0d injection armed in the flush", k));
+        else if (check(
+                report_log.size() == 1 && report_log[0][26] && report_log[0][7:0] == 8'(bits),
+                $sformatf(
+                    "k=%0d injection in a gapped flush", k)
+            ))
+          report_log.delete();
+      end
+    end
+    // Armed with no samples at all: the injection waits, through any number of idle cycles.
+    drive_sys = 1'b0;
+    repeat (3) @(posedge clk);
+    strobe_commit(4);
+    strobe_inj(2'b10);
+    repeat (50) @(posedge clk);
+    void'(check(ctl_if.inj_armed, "injection lost with no samples"));
+    drive_sys = 1'b1;
+    gap_pct   = 0;
+    run_samples(K_MAX + 4);
+    wait_reports();
+    expect_report(lin_word(1, 0, 2'b10), "injection after 50 idle cycles");
+    drive_sys = 1'b0;
+  endtask
+
+  task automatic t_self_test_cases();
+    gap_pct = 0;
+    new_block(2, 2, 1'b0);
+    drive_sys = 1'b0;
+    repeat (3) @(posedge clk);
+    // A second LIN_TEST replaces the armed one.
+    strobe_inj(2'b01);
+    strobe_inj(2'b10);
+    void'(check(ctl_if.inj_pending_bits == 2'b10, "second injection did not replace the first"));
+    drive_sys = 1'b1;
+    run_samples(8);
+    wait_reports();
+    expect_report(lin_word(1, report_log.size() > 0 ? int'(report_log[0][25:8]) : 0, 2'b10),
+                  "replaced injection");
+    void'(check(!ctl_if.inj_armed, "injection used twice or not used"));
+    run_samples(100);
+    expect_no_report("used once");
+    // A commit cancels an armed injection.
+    drive_sys = 1'b0;
+    repeat (3) @(posedge clk);
+    strobe_inj(2'b11);
+    strobe_commit(2);
+    void'(check(!ctl_if.inj_armed, "commit did not cancel the injection"));
+    drive_sys = 1'b1;
+    run_samples(200);
+    expect_no_report("cancelled injection");
+    // res stalled: the injected verdict is held, a later injection is counted.
+    rep_ready_pct = 0;
+    strobe_inj(2'b01);
+    run_samples(6);
+    strobe_inj(2'b11);
+    run_samples(6);
+    void'(check(rep_if.valid && ctl_if.mismatch_count == 1, "held injected report, count 1"));
+    rep_ready_pct = 100;
+    wait_reports();
+    void'(check(
+        report_log.size() == 1 && report_log[0][26] && report_log[0][7:0] == 8'h01,
+        "injected verdict under back-pressure"
+    ));
+    report_log.delete();
+    // A real fault first: its verdict has IJ = 0; the injection after it is counted.
+    strobe_commit(2);
+    run_samples(10);
+    inject('0, 2'b10);
+    run_samples(5);
+    strobe_inj(2'b01);
+    run_samples(6);
+    wait_reports();
+    void'(check(
+        report_log.size() == 1 && !report_log[0][26] && report_log[0][7:0] == 8'h02,
+        "real fault before the injection: IJ 0, bits 10"
+    ));
+    report_log.delete();
+    // A real fault in an injected bit of the same record cancels the inversion there (k = 1:
+    // the record of a sample checks its own input).
+    new_block(1, 1, 1'b0);
+    drive_sys = 1'b0;
+    repeat (3) @(posedge clk);
+    strobe_commit(1);
+    strobe_inj(2'b01);
+    queue_samples(6, 0, 2'b01);
+    repeat (12) @(posedge clk);
+    void'(check(!ctl_if.inj_armed && !lin_alarm, "fault and injection in one bit did not cancel"));
+    strobe_inj(2'b11);
+    queue_samples(6, 0, 2'b01);
+    repeat (12) @(posedge clk);
+    wait_reports();
+    expect_report(lin_word(1, 6, 2'b10), "fault in one of two injected bits");
+    $display("injected records %0d: reported %0d, counted %0d", n_injected, n_inj_reported,
+             n_inj_counted);
+  endtask
+
+  // Readback of staged and active rows in host layout, k and the injection (checked by the
+  // monitor in every cycle), plus literal values.
+  task automatic t_readback();
+    drive_sys = 1'b0;
+    strobe_row(0, 16'hBEEF);
+    strobe_row(1, 16'h1234);
+    void'(check(m_staged[0] == 16'hBEEF, "bench: staging"));
+    for (int k = 0; k <= K_MAX; k++) begin
+      strobe_commit(k);
+      repeat (2) @(posedge clk);
+      void'(check_eq(ctl_if.order_k, 4'(k), "order_k"));
+    end
+    for (int k = 0; k <= K_MAX; k++) begin
+      logic [MASK_W-1:0] want;
+      want = (k == 0) ? 16'h0000 : (k == 1) ? 16'h000F : (k == 2) ? 16'h00EF : (k == 3) ? 16'h0EEF :
+          16'hBEEF;
+      strobe_commit(k);
+      // Between the edges, once the row READ names is 0.
+      do begin
+        @(posedge clk);
+        #1;
+      end while (ctl_if.rd_row != 3'd0);
+      void'(check_eq(ctl_if.rd_active_mask, want, $sformatf("row 0 active at k=%0d", k)));
+    end
+    // Random staging and commits with samples flowing.
+    drive_sys = 1'b1;
+    gap_pct   = 30;
+    for (int i = 0; i < 300; i++) begin
+      case (rnd(
+          0, 3
+      ))
+        0: strobe_commit(rnd(0, K_MAX));
+        1: if (m_k != 0) strobe_inj(L'(rnd(1, 2 ** L - 1)));
+        default: strobe_row(rnd(0, L - 1), MASK_W'($urandom()));
+      endcase
+      run_samples(rnd(0, 6));
+      if (rnd(0, 9) == 0) begin
+        wait_reports();
+        report_log.delete();
+      end
+    end
+    drive_sys = 1'b0;
+    wait_reports();
+    report_log.delete();
+  endtask
+
+  // ---------------------------------------------------------------- main
   initial begin
     int count;
-    cycle = 0;
+    string test_name;
     n_kmax = K_MAX;
     n_l = L;
     svc_req = 1'b0;
-    rst_n = 1'b0;
     rst_prev = 1'b1;
     seen_reset = 1'b0;
     lin_valid = 1'b0;
@@ -1317,6 +1755,12 @@ module tb_lin_chk;
     n_mismatch = 0;
     n_records = 0;
     reports_seen = 0;
+    n_injected = 0;
+    n_inj_reported = 0;
+    n_inj_counted = 0;
+    n_commit_waits = 0;
+    n_first_in_commit = 0;
+    commit_wait_max = 0;
     port_lat_min = 1000;
     port_lat_max = 0;
     port_lat_n = 0;
@@ -1326,14 +1770,15 @@ module tb_lin_chk;
       lat_n[k]   = 0;
     end
     ctl_pushed = 0;
-    ctl_issued = 0;
+    ctl_done = 0;
     sys_n = 1;
     sys_s = '0;
     debug_on = $test$plusargs("debug");
-    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=<name>");
+    if (!$value$plusargs("test=%s", test_name)) fatal_error("no +test=<name>");
+    test_start(test_name);
     if (!$value$plusargs("count=%d", count)) count = 20000;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    cr.wait_cycles(4);
+    cr.rst_n = 1'b1;
     @(posedge clk);
     case (test_name)
       "reset_state": t_reset_state();
@@ -1349,15 +1794,21 @@ module tb_lin_chk;
       "staged_rows": t_staged_rows();
       "reset_mid": t_reset_mid();
       "random": t_random(count);
-      default: $fatal(1, "unknown test %s", test_name);
+      "commit_wait": t_commit_wait();
+      "self_test": t_self_test();
+      "self_test_flush": t_self_test_flush();
+      "self_test_cases": t_self_test_cases();
+      "readback": t_readback();
+      default: fatal_error($sformatf("unknown test %s", test_name));
     endcase
     drive_sys = 1'b0;
     repeat (K_MAX + 4) @(posedge clk);
     wait_reports();
     $display("%0d samples, %0d records, %0d checked, %0d mismatching, %0d LIN_MISMATCH words",
              n_samples, n_records, n_checked, n_mismatch, reports_seen);
+    $display("%0d injected records (%0d reported, %0d counted), %0d commit-wait cycles",
+             n_injected, n_inj_reported, n_inj_counted, n_commit_waits);
     $display("%0d same-cycle independence probes", n_probes);
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    test_finish(100);
   end
 endmodule
