@@ -547,7 +547,8 @@ SWAP of an unvalidated shadow bank       error NOT_VALIDATED, no swap         no
 RUN while a RUN is in progress           error BUSY, the running RUN goes on  not affected
 RUN with the active bank not validated   error NO_TREE                        stays idle
 LIN_TEST while lin_chk is disarmed       error NOT_ARMED                      not affected
-tree fault found by VALIDATE (shadow)    fail report, flag cleared            not affected
+tree fault found by VALIDATE (shadow)    fail report, flag cleared, BE set    not affected
+                                         for PARITY and TABLE_PARITY
 fault found by a re-check of the active  fail report, flag cleared, BE set    repeats not yet
 bank (VALIDATE active = 1)               for PARITY and TABLE_PARITY          started cancelled
 parity error in an entry an experiment   verdict BANK_ERROR, active bank's    back to idle,
@@ -878,11 +879,13 @@ A RUN of L symbols, always-ready peers::
 
 The RUN word is taken in cycle 0 and its verdict is valid on res in cycle
 2L+3, within the 2L+4 target, for an experiment that ends at a node it
-entered (OK, NO_MATCH by a NONE branch, ILLEGAL_Y, BANK_ERROR). An
-experiment that ends at a node it only decided on (BUDGET, or NO_MATCH at
-an unused child) spends one CHECK cycle: 2L+4. With L = 0 (BUDGET at the
-root) the verdict is valid in cycle 4. A quiet RUN of one experiment that
-ends OK offers its SUMMARY where the verdict would have been: cycle 2L+3.
+entered (OK, NO_MATCH by a NONE branch, ILLEGAL_Y). An experiment that
+ends at a node it only decided on (BUDGET, or NO_MATCH at an unused child)
+spends one CHECK cycle: 2L+4. With L = 0 (BUDGET at the root) the verdict
+is valid in cycle 4. A BANK_ERROR found in a node's first cycle is valid
+in cycle 2L+2 if that node's x was taken in that cycle (it counts in L),
+2L+4 if not. A quiet RUN of one experiment that ends OK offers its SUMMARY
+where the verdict would have been: cycle 2L+3.
 
 Parity error in an entered node (here the root; x not taken in its first
 cycle)::
