@@ -540,7 +540,8 @@ that row's query result, or in the cycle after an ABORT strobe that finds
 the eliminator running (an ABORT strobe in the ``last`` row's cycle wins:
 that row gives no result and ``done`` says aborted). ``aborted``,
 ``inconsistent``, ``rank`` and the bad tag are held from ``done`` until the
-next ``solve_start``; ``rank`` is 0 after an abort.
+next ``solve_start``; after an abort ``rank``, ``inconsistent`` and the bad
+tag are 0.
 
 ls_report
 ---------
@@ -593,7 +594,7 @@ signal           width   driven by         meaning
 ``cap_start``    1       ls_cmd            strobe: start a capture of ``cap_len``
 ``cap_len``      6       ls_cmd            T, held from ``cap_start`` on
 ``solve_start``  1       ls_cmd            strobe: start a solve
-``abort``        1       ls_cmd            strobe: ABORT
+``op_abort``     1       ls_cmd            strobe: ABORT
 ``op_done``      1       ls_report         the operation's last word is taken on res
 ===============  ======  ================  ========================================
 
