@@ -535,6 +535,8 @@ signal            width   meaning
 ``bad_output``    3
 ================  ======  ==================================================
 
+``rank`` is a live register: the number of pivots held, 0 from the cycle
+after ``solve_start``, one more from the cycle after each inserted row.
 ``done`` comes in the cycle after the ``last`` row (c+R+3), together with
 that row's query result, or in the cycle after an ABORT strobe that finds
 the eliminator running (an ABORT strobe in the ``last`` row's cycle wins:
