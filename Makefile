@@ -23,10 +23,31 @@ VFLAGS_SIM := --binary --timing --assert --x-initial unique --x-assign unique \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VFLAGS_LINT := --lint-only -Wall
 
+# lin_solve, a companion block with its own file lists and benches, built and tested at two
+# parameter sets: the defaults and the widest. Each set has its own folder $(BUILD)/ls_<set>
+# with its generated cases; a test's id is ls_<set>_<bench>/<name>.
+LS_RTL_FILES := $(shell cat rtl/lin_solve/lin_solve.f)
+LS_CHK_FILES := $(shell cat tb/lin_solve/chk/chk.f)
+LS_SETS := def big
+LS_PARAMS_def := N=8 M=4 L=2 T_MAX=16
+LS_PARAMS_big := N=16 M=8 L=8 T_MAX=32
+LS_BENCHES := top elim eqgen
+LS_IDS := $(foreach s,$(LS_SETS),$(foreach b,$(LS_BENCHES),ls_$(s)_$(b)))
+ls_gflags = $(addprefix -G,$(LS_PARAMS_$(1)))
+ls_genargs = $(foreach p,$(LS_PARAMS_$(1)),--$(subst =, ,$(p)))
+ls_dir = $(if $(filter top,$(1)),tb/lin_solve/top,tb/lin_solve/unit/ls_$(1))
+ls_top = $(if $(filter top,$(1)),tb_lin_solve,tb_ls_$(1))
+ls_flist = $(if $(filter top,$(1)),-f rtl/lin_solve/lin_solve.f -f tb/lin_solve/chk/chk.f) \
+	-f $(call ls_dir,$(1))/files.f
+ls_deps = $(if $(filter top,$(1)),$(LS_RTL_FILES) $(LS_CHK_FILES) rtl/lin_solve/lin_solve.f \
+	tb/lin_solve/chk/chk.f)
+
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
 tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 
 .PHONY: all lint test elab venv cases test_model pnr clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
+.PHONY: ls_lint ls_elab ls_test ls_syn $(addprefix test_,$(LS_IDS)) $(addprefix build_,$(LS_IDS)) \
+	$(addprefix ls_cases_,$(LS_SETS))
 
 all: lint test elab
 
@@ -37,10 +58,17 @@ $(VENV)/.stamp: model/requirements.txt
 	touch $@
 
 # ---------------------------------------------------------------- lint
-lint:
+lint: ls_lint
 	$(VERILATOR) $(VFLAGS_LINT) -f rtl/twig_seq.f --top-module twig_seq
 	$(SLANG) --quiet -Werror -f rtl/twig_seq.f --top twig_seq
 	$(VERIBLE_FORMAT) --inplace --verify $(SV_SOURCES)
+
+# lin_solve at both parameter sets; Verible above already covers its files.
+ls_lint:
+	$(foreach s,$(LS_SETS),$(VERILATOR) $(VFLAGS_LINT) $(call ls_gflags,$(s)) \
+	  -f rtl/lin_solve/lin_solve.f --top-module lin_solve &&) true
+	$(foreach s,$(LS_SETS),$(SLANG) --quiet -Werror $(addprefix -G ,$(LS_PARAMS_$(s))) \
+	  -f rtl/lin_solve/lin_solve.f --top lin_solve &&) true
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang; check -assert fails on undriven and multiply
@@ -51,6 +79,15 @@ elab:
 	  hierarchy -check -top twig_seq; proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+	$(MAKE) --no-print-directory ls_elab
+
+ls_elab:
+	mkdir -p $(BUILD)
+	$(foreach s,$(LS_SETS),TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/ls_elab_$(s).log \
+	  -p "read_slang -f rtl/lin_solve/lin_solve.f --top lin_solve $(addprefix -G ,$(LS_PARAMS_$(s))); \
+	  hierarchy -check -top lin_solve; proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat" &&) true
+	@echo "elab: lin_solve ($(LS_SETS)): no latch, loop, undriven or multiply driven net"
 
 # ---------------------------------------------------------------- test
 # A unit bench's files.f lists everything it compiles (package, interfaces, unit, checkers,
@@ -77,6 +114,40 @@ $(foreach t,$(TBS),$(eval $(call TB_RULES,$(t))))
 cases: venv
 	$(PYTHON) -m model.gen_cases $(BUILD)/cases
 
+# lin_solve benches: one build per set and bench, each run from a copy of its tests.txt named
+# after the set, so the two sets' results stay apart. Every bench takes the set's cases.
+define LS_RULES
+$(BUILD)/ls_$(1)/$(2)/obj/sim: $(call ls_deps,$(2)) $(call ls_dir,$(2))/files.f \
+		$$(shell cat $(call ls_dir,$(2))/files.f 2>/dev/null)
+	mkdir -p $(BUILD)/ls_$(1)/$(2)
+	$(VERILATOR) $(VFLAGS_SIM) $(call ls_gflags,$(1)) $(call ls_flist,$(2)) \
+	  --top-module $(call ls_top,$(2)) --Mdir $(BUILD)/ls_$(1)/$(2)/obj -o sim \
+	  >$(BUILD)/ls_$(1)/$(2).build.log 2>&1 || { tail -40 $(BUILD)/ls_$(1)/$(2).build.log; exit 1; }
+
+build_ls_$(1)_$(2): $(BUILD)/ls_$(1)/$(2)/obj/sim
+
+test_ls_$(1)_$(2): $(BUILD)/ls_$(1)/$(2)/obj/sim ls_cases_$(1)
+	mkdir -p $(BUILD)/ls_$(1)/ids/ls_$(1)_$(2)
+	cp $(call ls_dir,$(2))/tests.txt $(BUILD)/ls_$(1)/ids/ls_$(1)_$(2)/tests.txt
+	bash tb/run_tests.sh $(BUILD)/ls_$(1)/$(2)/obj/sim $(BUILD)/ls_$(1)/ids/ls_$(1)_$(2)/tests.txt \
+	  $(BUILD)/ls_$(1)/logs/$(2) $(BUILD)/results.txt $(BUILD)/ls_$(1)
+endef
+$(foreach s,$(LS_SETS),$(foreach b,$(LS_BENCHES),$(eval $(call LS_RULES,$(s),$(b)))))
+
+$(addprefix ls_cases_,$(LS_SETS)): ls_cases_%: venv
+	$(PYTHON) -m model.gen_ls_cases $(BUILD)/ls_$*/cases $(call ls_genargs,$*)
+
+# lin_solve's benches alone, with the same summary rule as test.
+ls_test:
+	mkdir -p $(BUILD)
+	rm -f $(BUILD)/results.txt
+	$(MAKE) -k -j4 $(addprefix test_,$(LS_IDS)) || true
+	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt 2>/dev/null); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt 2>/dev/null); \
+	  missing=0; for t in $(LS_IDS); do grep -q " $$t/" $(BUILD)/results.txt 2>/dev/null \
+	    || { echo "ls_test: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
+	  echo "$${pass:-0} passed, $$(( $${fail:-0} + missing )) failed"; \
+	  [ "$${fail:-0}" -eq 0 ] && [ $$missing -eq 0 ]
+
 test_model: venv
 	$(PYTHON) -m pytest -q model/tests >$(BUILD)/pytest.log 2>&1; rc=$$?; tail -3 $(BUILD)/pytest.log; \
 	  if [ $$rc -eq 0 ]; then echo "PASS model/pytest" >>$(BUILD)/results.txt; \
@@ -86,11 +157,11 @@ test_model: venv
 test:
 	mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(TBS))
 	rm -f $(BUILD)/results.txt
-	$(MAKE) -k -j4 test_model $(addprefix test_,$(TBS)) || true
+	$(MAKE) -k -j4 test_model $(addprefix test_,$(TBS)) $(addprefix test_,$(LS_IDS)) || true
 	@test -s $(BUILD)/results.txt || { echo "test: no results"; exit 1; }
 	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt); \
 	  kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/results.txt); \
-	  missing=0; for t in model $(TBS); do grep -q " $$t/" $(BUILD)/results.txt \
+	  missing=0; for t in model $(TBS) $(LS_IDS); do grep -q " $$t/" $(BUILD)/results.txt \
 	    || { echo "test: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
 	  echo "$$pass passed, $$((fail+missing)) failed, $$kfail known failing (tests/known_failing.txt)"; \
 	  [ $$fail -eq 0 ] && [ $$missing -eq 0 ]
@@ -105,3 +176,15 @@ pnr:
 	mkdir -p $(BUILD)/pnr
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(NUM_CORES)
+
+# ---------------------------------------------------------------- ls_syn (outside CI)
+# lin_solve at N=16 M=8 L=8 T_MAX=32 through the stock flow on sky130hd up to floorplan, then the
+# pre-route setup slack per corner and the worst path into ls_elim; results under $(BUILD)/ls_syn.
+LS_SYN_CORES ?= 2
+ls_syn:
+	mkdir -p $(BUILD)/ls_syn
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD))/ls_syn NUM_CORES=$(LS_SYN_CORES) floorplan
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD))/ls_syn NUM_CORES=$(LS_SYN_CORES) run \
+	  RUN_SCRIPT=$(abspath syn/lin_solve/report_timing.tcl)
