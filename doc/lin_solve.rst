@@ -754,3 +754,26 @@ limits on SVA:
 * every rejected command gives exactly one ERROR word;
 * ``busy`` equals the operation state; legal encodings of every state
   register.
+
+Synthesis check
+===============
+
+``make ls_syn`` (outside CI) takes lin_solve at N = 16, M = 8, L = 8,
+T_MAX = 32 through the stock OpenROAD flow on sky130hd up to floorplan
+(``syn/lin_solve/config.mk``, 50 MHz with 4 ns input and output delays on
+every port) and reports the pre-route setup slack. Run on this RTL:
+
+===================================  ==============================================
+item                                 figure
+===================================  ==============================================
+cells after synthesis                22,040 (160,533 um^2 at 40 % utilization)
+worst setup slack, slow corner       +6.52 ns (cmd_data input to a B-row register)
+worst setup slack, fast corner       +13.08 ns
+ls_elim reduce-and-insert            8.21 ns from the row register to a pivot bit,
+                                     slack +11.49 ns at the slow corner
+===================================  ==============================================
+
+The one-cycle reduce-and-insert therefore fits the 20 ns period with room and
+is not pipelined. These are floorplan figures with wire-load estimates, no
+placement or routing; placement, routing, hold timing and the netlist
+simulation have not been run for lin_solve.
