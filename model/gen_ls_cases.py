@@ -144,6 +144,8 @@ class Case:
         timing. Without finish the case goes on (to a reset) while the operation runs, and its
         words are not expected."""
         assert self.resstall_pct == 0, "a schedule times words against an always-ready res"
+        if self.lines[-1] != "drain":
+            self.drain()  # a time base starts with cmd_ready high and res idle
         if note:
             self.comment(note)
         p = self.p

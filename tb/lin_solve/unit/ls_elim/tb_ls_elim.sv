@@ -12,8 +12,8 @@ module tb_ls_elim #(
 
   localparam longint DEFAULT_MAX_CYCLES = 2_000_000;
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -22,12 +22,14 @@ module tb_ls_elim #(
   ls_row_if #(.N(N)) row ();
   ls_sol_if sol ();
 
-  ls_elim #(.N(N)) dut (
-      .clk(clk),
+  ls_elim #(
+      .N(N)
+  ) dut (
+      .clk  (clk),
       .rst_n(rst_n),
-      .ctl(ctl.elim),
-      .row(row.elim),
-      .sol(sol.elim)
+      .ctl  (ctl.elim),
+      .row  (row.elim),
+      .sol  (sol.elim)
   );
 
   // ---------------------------------------------------------------- expectations per cycle
@@ -130,7 +132,7 @@ module tb_ls_elim #(
         if (held_on && (held_until < 0 || cycle <= held_until)) check_fields(held, "held");
       end
       if (exp_rank_at.exists(cycle)) begin
-        exp_rank = exp_rank_at[cycle];
+        exp_rank   = exp_rank_at[cycle];
         rank_known = 1'b1;
         exp_rank_at.delete(cycle);
       end
@@ -313,7 +315,7 @@ module tb_ls_elim #(
     bit finished;
     fd = $fopen(vec_path, "r");
     if (fd == 0) $fatal(1, "cannot open vector file '%s'", vec_path);
-    line_no = 0;
+    line_no  = 0;
     skipping = 0;
     finished = 0;
     while (!finished) begin
@@ -346,7 +348,7 @@ module tb_ls_elim #(
         "abort": begin
           need(tokens, 1);
           ctl.op_abort = 1'b1;
-          last_event = cycle;
+          last_event   = cycle;
           next_cycle();
         end
         "done": begin
@@ -375,8 +377,12 @@ module tb_ls_elim #(
     $fclose(fd);
     idle_cycles(8);
     if (exp_query.size() != 0 || exp_done.size() != 0)
-      $fatal(1, "%0d query results and %0d dones still due at the end", exp_query.size(),
-             exp_done.size());
+      $fatal(
+          1,
+          "%0d query results and %0d dones still due at the end",
+          exp_query.size(),
+          exp_done.size()
+      );
   endtask
 
   // ---------------------------------------------------------------- main

@@ -13,15 +13,22 @@ module tb_ls_eqgen #(
   localparam longint DEFAULT_MAX_CYCLES = 2_000_000;
   localparam int WINDOW_SLOTS = 32;  // every index the read port can name
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   ls_ctl_if ctl ();
-  ls_cfg_if #(.N(N), .M(M), .L(L)) cfg ();
-  ls_win_if #(.M(M), .L(L)) win ();
+  ls_cfg_if #(
+      .N(N),
+      .M(M),
+      .L(L)
+  ) cfg ();
+  ls_win_if #(
+      .M(M),
+      .L(L)
+  ) win ();
   ls_row_if #(.N(N)) row ();
 
   ls_eqgen #(
@@ -30,12 +37,12 @@ module tb_ls_eqgen #(
       .L(L),
       .T_MAX(T_MAX)
   ) dut (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .ctl(ctl.eqgen),
-      .cfg(cfg.eqgen),
-      .win(win.reader),
-      .row(row.gen)
+      .ctl  (ctl.eqgen),
+      .cfg  (cfg.eqgen),
+      .win  (win.reader),
+      .row  (row.gen)
   );
 
   // The window's combinational read port: samples beyond the window hold random values that
@@ -195,7 +202,8 @@ module tb_ls_eqgen #(
   function automatic logic [31:0] fits(string token, int width, string what);
     logic [31:0] value;
     value = hex(token);
-    if (width < 32 && (value >> width) != 0) fail($sformatf("%s %s wider than %0d bits", what, token, width));
+    if (width < 32 && (value >> width) != 0)
+      fail($sformatf("%s %s wider than %0d bits", what, token, width));
     return value;
   endfunction
 
@@ -242,17 +250,24 @@ module tb_ls_eqgen #(
     int length;
     fd = $fopen(vec_path, "r");
     if (fd == 0) $fatal(1, "cannot open vector file '%s'", vec_path);
-    line_no = 0;
+    line_no  = 0;
     finished = 0;
     while (!finished) begin
       if (!next_tokens(tokens)) fail("ends without 'end'");
       case (tokens[0])
         "params": begin
           need(tokens, 5);
-          if (dec(tokens[1]) != N || dec(tokens[2]) != M || dec(tokens[3]) != L ||
-              dec(tokens[4]) != T_MAX)
-            fail($sformatf("vectors for other parameters than N=%0d M=%0d L=%0d T_MAX=%0d", N, M,
-                           L, T_MAX));
+          if (dec(
+                  tokens[1]
+              ) != N || dec(
+                  tokens[2]
+              ) != M || dec(
+                  tokens[3]
+              ) != L || dec(
+                  tokens[4]
+              ) != T_MAX)
+            fail($sformatf(
+                 "vectors for other parameters than N=%0d M=%0d L=%0d T_MAX=%0d", N, M, L, T_MAX));
         end
         "cfg": begin
           need(tokens, 5);
