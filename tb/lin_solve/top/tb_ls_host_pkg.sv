@@ -324,6 +324,26 @@ package tb_ls_host_pkg;
                  timeout_param
                  ));
         end
+        "params_min": begin
+          // Hand-written cases run at every parameter set that holds their dimensions.
+          need(tokens, 5);
+          if (dec(
+                  tokens[1]
+              ) > n_param || dec(
+                  tokens[2]
+              ) > m_param || dec(
+                  tokens[3]
+              ) > l_param || dec(
+                  tokens[4]
+              ) > t_max_param)
+            fail($sformatf(
+                 "case needs larger parameters than N=%0d M=%0d L=%0d T_MAX=%0d",
+                 n_param,
+                 m_param,
+                 l_param,
+                 t_max_param
+                 ));
+        end
         "block": begin
           need(tokens, 4);
           if (dec(tokens[1]) > STATE_W || dec(tokens[2]) > m_param || dec(tokens[3]) > l_param)
@@ -445,8 +465,8 @@ package tb_ls_host_pkg;
       if (fd == 0) $fatal(1, "cannot open case file '%s'", path);
       line_no  = 0;
       finished = 0;
-      if (!next_tokens(tokens) || tokens[0] != "params")
-        $fatal(1, "%s: the first directive must be 'params'", path);
+      if (!next_tokens(tokens) || (tokens[0] != "params" && tokens[0] != "params_min"))
+        $fatal(1, "%s: the first directive must be 'params' or 'params_min'", path);
       directive(tokens, finished);
       while (!finished) begin
         if (!next_tokens(tokens)) $fatal(1, "%s: ends without 'end'", path);
