@@ -186,8 +186,10 @@ class Case:
             self.raw(f"at {at} {word:08X} {kind}  # {name}")
             for reply in replies:
                 for first, last in groups:
-                    if first - 1 <= at + 1 <= last:
-                        raise ScheduleConflict(position)  # the reply would wait for res
+                    # ls_report loads an operation word in the cycle before it is valid; a
+                    # reply that wants the register in one of those cycles waits.
+                    if first - 1 <= at + 1 <= last - 1:
+                        raise ScheduleConflict(position)
                 self.expect(reply, "valid_at 2")
                 last_reply = at
             if not starts:
@@ -514,6 +516,11 @@ def case_busy_edges(p):
     samples = [(2 if i == 0 else 0, int(rng.integers(0, 1 << p.L)), 0) for i in range(length)]
     case.schedule(samples, [(0, enc.capture(length)), (7, enc.solve())], "SOLVE with the CAPTURE word")
     case.schedule(samples, [(0, enc.capture(length)), (8, enc.solve())], "SOLVE one cycle later")
+    case.schedule(samples, [(0, enc.capture(length)), (6, enc.read(enc.T_SAMPLE, 0)),
+                            (8, enc.read(enc.T_SAMPLE, length - 1))],
+                  "the window length reads 0 in k+1 and T from k+2")
+    case.schedule(samples, [(0, enc.capture(length)), (7, enc.status())],
+                  "STATUS with the CAPTURE word: capture still running, window length T")
     rows = length * m + 2 * n
     case.schedule([], [(0, enc.solve()), (rows + 8, enc.capture(1))], "CAPTURE with FINAL_VALUE")
     case.schedule([(rows + 11, 1, 0)], [(0, enc.solve()), (rows + 9, enc.capture(1))],
