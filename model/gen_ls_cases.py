@@ -615,6 +615,21 @@ def case_inconsistent(p):
         samples = random_samples(rng, p, length, gap_pct=25, faults=faults)
         capture_window(case, samples, length)
         case.solve()
+    case.comment("the widest tag: output M-1 sees nothing, flipped in the last sample of T_MAX")
+    n, m, l = p.N, p.M, p.L
+    tap, written = random_system(rng, p, n, m, l)
+    tap.c[m - 1] = 0
+    tap.d[m - 1] = 0
+    wa, wb, wc, wd = written
+    wc = list(wc)
+    wd = list(wd)
+    wc[m - 1] = 0
+    wd[m - 1] = 0
+    case.block(tap)
+    case.load(n, m, l, wa, wb, wc, wd)
+    samples = random_samples(rng, p, p.T_MAX, gap_pct=10, faults={p.T_MAX - 1: 1 << (m - 1)})
+    capture_window(case, samples, p.T_MAX)
+    case.solve()
     case.comment("the lecture's block: y3 has no state or input, so a flipped y3 contradicts at once")
     tap = lecture_tap(5)
     case.block(tap)
