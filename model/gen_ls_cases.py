@@ -63,7 +63,7 @@ class Case:
 
     def __init__(self, name, title, params, seed):
         self.name = name
-        self.p = params
+        self.params = params
         self.dev = enc.Device(params)
         self.rng = np.random.default_rng(seed)
         self.lines = [f"# {name}: {title}", HEADER_NOTE,
@@ -157,14 +157,14 @@ class Case:
             self.drain()  # a time base starts with cmd_ready high and res idle
         if note:
             self.comment(note)
-        p = self.p
+        params = self.params
         inputs = [u for _, u, _ in samples]
         good = self.tap.run([u & ((1 << self.tap.l) - 1) for u in inputs]) if samples else []
         cycle = -1
         stream = {}
         for (gap, u, fault), y in zip(samples, good):
             cycle += gap + 1
-            junk = int(self.rng.integers(0, 1 << p.M)) & ~((1 << self.tap.m) - 1)
+            junk = int(self.rng.integers(0, 1 << params.M)) & ~((1 << self.tap.m) - 1)
             value = (y ^ fault) | junk
             stream[cycle] = (u, value)
             self.raw(f"tap {gap} {u:X} {value:X} {fault:X}")
@@ -211,7 +211,7 @@ class Case:
     def _capture(self, start, length, stream, aborts, finish):
         """ls_capture from cycle start+2: stores the first `length` samples and gives up after
         CAPTURE_TIMEOUT cycles without one; an ABORT taken in a with a+1 <= end aborts it."""
-        limit = self.p.CAPTURE_TIMEOUT
+        limit = self.params.CAPTURE_TIMEOUT
         strobes = [a + 1 for a in aborts if a > start]
         abort_strobe = min(strobes) if strobes else None
         taken = []
@@ -291,7 +291,7 @@ def random_rows(rng, count, width, junk_width=0):
     return rows
 
 
-def random_system(rng, p, n, m, l, junk=True):
+def random_system(rng, params, n, m, l, junk=True):
     """A random block (for the bench) and the matrices the host writes: the same rows, plus
     random bits beyond n and l and random rows beyond n and m, which lin_solve must ignore."""
     a = random_rows(rng, n, n)
@@ -301,19 +301,19 @@ def random_system(rng, p, n, m, l, junk=True):
     tap = TapBlock(n, m, l, a, b, c, d, int(rng.integers(0, 1 << n)))
     if not junk:
         pad = lambda rows, count: rows + [0] * (count - len(rows))
-        return tap, (pad(a, p.N), pad(b, p.N), pad(c, p.M), pad(d, p.M))
-    wa = [row | (int(rng.integers(0, 1 << p.N)) & ~((1 << n) - 1)) for row in a]
-    wb = [row | (int(rng.integers(0, 1 << p.L)) & ~((1 << l) - 1)) for row in b]
-    wc = [row | (int(rng.integers(0, 1 << p.N)) & ~((1 << n) - 1)) for row in c]
-    wd = [row | (int(rng.integers(0, 1 << p.L)) & ~((1 << l) - 1)) for row in d]
-    wa += random_rows(rng, p.N - n, p.N)
-    wb += random_rows(rng, p.N - n, p.L)
-    wc += random_rows(rng, p.M - m, p.N)
-    wd += random_rows(rng, p.M - m, p.L)
+        return tap, (pad(a, params.N), pad(b, params.N), pad(c, params.M), pad(d, params.M))
+    wa = [row | (int(rng.integers(0, 1 << params.N)) & ~((1 << n) - 1)) for row in a]
+    wb = [row | (int(rng.integers(0, 1 << params.L)) & ~((1 << l) - 1)) for row in b]
+    wc = [row | (int(rng.integers(0, 1 << params.N)) & ~((1 << n) - 1)) for row in c]
+    wd = [row | (int(rng.integers(0, 1 << params.L)) & ~((1 << l) - 1)) for row in d]
+    wa += random_rows(rng, params.N - n, params.N)
+    wb += random_rows(rng, params.N - n, params.L)
+    wc += random_rows(rng, params.M - m, params.N)
+    wd += random_rows(rng, params.M - m, params.L)
     return tap, (wa, wb, wc, wd)
 
 
-def random_samples(rng, p, count, gap_pct=0, max_gap=4, faults=None):
+def random_samples(rng, params, count, gap_pct=0, max_gap=4, faults=None):
     """(gap, u, fault): u over all L tap inputs (bits beyond l are not the block's)."""
     samples = []
     for index in range(count):
@@ -321,7 +321,7 @@ def random_samples(rng, p, count, gap_pct=0, max_gap=4, faults=None):
         if gap_pct and rng.integers(0, 100) < gap_pct:
             gap = int(rng.integers(1, max_gap + 1))
         fault = (faults or {}).get(index, 0)
-        samples.append((gap, int(rng.integers(0, 1 << p.L)), fault))
+        samples.append((gap, int(rng.integers(0, 1 << params.L)), fault))
     return samples
 
 
@@ -353,9 +353,9 @@ def capture_window(case, samples, length, pre=0, note="", extra=()):
 
 
 # ---------------------------------------------------------------- cases
-def case_lecture(p):
+def case_lecture(params):
     case = Case("ls_lecture", "the lecture's block (n = m = 4, l = 2, A = I4): PARTIAL, s2 and "
-                "s4 determined", p, 11)
+                "s4 determined", params, 11)
     case.comment("the specification's example: s(0) = (0,1,0,1), u = (1,0), (0,0)")
     tap = lecture_tap(0b1010)
     case.block(tap)
@@ -366,34 +366,34 @@ def case_lecture(p):
     case.cmd(enc.read(enc.T_SAMPLE, 0))
     case.cmd(enc.read(enc.T_SAMPLE, 1))
     rng = case.rng
-    for window in (1, 3, p.T_MAX):
+    for window in (1, 3, params.T_MAX):
         case.set_state(int(rng.integers(0, 16)))
-        samples = random_samples(rng, p, window, gap_pct=30)
+        samples = random_samples(rng, params, window, gap_pct=30)
         capture_window(case, samples, window, note=f"lecture block, T = {window}")
         case.solve()
     return case
 
 
-def case_commands(p):
+def case_commands(params):
     case = Case("ls_commands", "NOP, CLEAR, SET_DIM, WR_A..WR_D, READ of every target, STATUS; "
-                "reserved bits ignored", p, 12)
+                "reserved bits ignored", params, 12)
     rng = case.rng
     case.cmd(enc.status(), "STATUS after reset")
     case.cmd(enc.read(enc.T_DIM), "READ DIM after reset")
-    for target, rows in ((enc.T_A, p.N), (enc.T_B, p.N), (enc.T_C, p.M), (enc.T_D, p.M)):
+    for target, rows in ((enc.T_A, params.N), (enc.T_B, params.N), (enc.T_C, params.M), (enc.T_D, params.M)):
         case.cmd(enc.read(target, int(rng.integers(0, rows))), "reads 0 after reset")
     case.cmd(enc.nop(), "NOP")
     case.cmd(enc.nop(0x0FFFFFFF), "NOP with every other bit set")
-    case.cmd(enc.set_dim(p.N, p.M, p.L), "SET_DIM at the parameters")
+    case.cmd(enc.set_dim(params.N, params.M, params.L), "SET_DIM at the parameters")
     case.cmd(enc.read(enc.T_DIM, 7) | 0x0800FFFF, "READ DIM, index and reserved bits set")
-    for name, count, width in (("A", p.N, p.N), ("B", p.N, p.L), ("C", p.M, p.N), ("D", p.M, p.L)):
+    for name, count, width in (("A", params.N, params.N), ("B", params.N, params.L), ("C", params.M, params.N), ("D", params.M, params.L)):
         for row in range(count):
             mask = int(rng.integers(0, 1 << width))
             reserved = (int(rng.integers(0, 8)) << 21) | (int(rng.integers(0, 2)) << 27)
             if name in ("B", "D"):
                 reserved |= int(rng.integers(0, 256)) << 8
             case.cmd(enc.wr_row(name, row, mask) | reserved)
-    for target, count in ((enc.T_A, p.N), (enc.T_B, p.N), (enc.T_C, p.M), (enc.T_D, p.M)):
+    for target, count in ((enc.T_A, params.N), (enc.T_B, params.N), (enc.T_C, params.M), (enc.T_D, params.M)):
         for row in range(count):
             case.cmd(enc.read(target, row) | (int(rng.integers(0, 1 << 16))) | (7 << 21))
     case.cmd(enc.wr_row("A", 0, 0), "a row is replaced whole")
@@ -402,9 +402,9 @@ def case_commands(p):
     case.cmd(enc.read(enc.T_DIM))
     case.cmd(enc.set_dim(1, 1, 0))
     case.cmd(enc.read(enc.T_DIM))
-    case.cmd(enc.read(enc.T_C, p.M - 1), "rows beyond n, m read back as written")
+    case.cmd(enc.read(enc.T_C, params.M - 1), "rows beyond n, m read back as written")
     case.cmd(enc.clear(), "CLEAR")
-    for target, count in ((enc.T_A, p.N), (enc.T_B, p.N), (enc.T_C, p.M), (enc.T_D, p.M)):
+    for target, count in ((enc.T_A, params.N), (enc.T_B, params.N), (enc.T_C, params.M), (enc.T_D, params.M)):
         for row in range(count):
             case.cmd(enc.read(target, row))
     case.cmd(enc.read(enc.T_DIM))
@@ -412,17 +412,17 @@ def case_commands(p):
     return case
 
 
-def case_errors(p):
-    case = Case("ls_errors", "every ERROR reason and their order, in idle", p, 13)
+def case_errors(params):
+    case = Case("ls_errors", "every ERROR reason and their order, in idle", params, 13)
     for opcode in (0xC, 0xD, 0xE, 0xF):
         case.cmd((opcode << 28) | 0x0123456, "UNKNOWN_OP")
     case.comment("RANGE, each field")
-    case.cmd(enc.set_dim(p.N + 1, 1, 1))
-    case.cmd(enc.set_dim(1, p.M + 1, 1))
-    case.cmd(enc.set_dim(1, 1, p.L + 1))
+    case.cmd(enc.set_dim(params.N + 1, 1, 1))
+    case.cmd(enc.set_dim(1, params.M + 1, 1))
+    case.cmd(enc.set_dim(1, 1, params.L + 1))
     case.cmd(enc.set_dim(31, 15, 15))
-    for name, rows, width, field in (("A", p.N, p.N, 16), ("B", p.N, p.L, 8), ("C", p.M, p.N, 16),
-                                     ("D", p.M, p.L, 8)):
+    for name, rows, width, field in (("A", params.N, params.N, 16), ("B", params.N, params.L, 8), ("C", params.M, params.N, 16),
+                                     ("D", params.M, params.L, 8)):
         case.cmd(enc.wr_row(name, rows, 1), f"WR_{name} row {rows}")
         case.cmd(enc.wr_row(name, 31, 1), f"WR_{name} row 31")
         if width < field:
@@ -430,14 +430,14 @@ def case_errors(p):
             case.cmd(enc.wr_row(name, 0, (1 << field) - 1), f"WR_{name} full mask field")
         case.cmd(enc.read({"A": 0, "B": 1, "C": 2, "D": 3}[name], 0), "nothing written")
     case.cmd(enc.capture(0), "CAPTURE 0")
-    case.cmd(enc.capture(p.T_MAX + 1) if p.T_MAX < 63 else enc.capture(0), "CAPTURE T_MAX+1")
+    case.cmd(enc.capture(params.T_MAX + 1) if params.T_MAX < 63 else enc.capture(0), "CAPTURE T_MAX+1")
     case.cmd(enc.capture(63), "CAPTURE 63")
     case.cmd(enc.read(6, 0), "READ target 6")
     case.cmd(enc.read(7, 0), "READ target 7")
-    case.cmd(enc.read(enc.T_A, p.N) if p.N < 32 else enc.read(6, 0), "READ A row N")
+    case.cmd(enc.read(enc.T_A, params.N) if params.N < 32 else enc.read(6, 0), "READ A row N")
     case.cmd(enc.read(enc.T_B, 31))
-    case.cmd(enc.read(enc.T_C, p.M))
-    case.cmd(enc.read(enc.T_D, p.M))
+    case.cmd(enc.read(enc.T_C, params.M))
+    case.cmd(enc.read(enc.T_D, params.M))
     case.cmd(enc.read(enc.T_SAMPLE, 0), "READ SAMPLE with no window")
     case.comment("NO_DIM before NO_WINDOW")
     case.cmd(enc.solve(), "n = m = 0")
@@ -450,10 +450,10 @@ def case_errors(p):
     case.cmd(enc.abort(), "ABORT with nothing to end: no word")
     case.cmd(enc.status(), "error count")
     case.comment("a window, then READ SAMPLE at and beyond its length")
-    tap, written = random_system(case.rng, p, 3, 2, 0)
+    tap, written = random_system(case.rng, params, 3, 2, 0)
     case.block(tap)
     case.load(3, 2, 0, *written)
-    samples = random_samples(case.rng, p, 5)
+    samples = random_samples(case.rng, params, 5)
     capture_window(case, samples, 5)
     case.cmd(enc.read(enc.T_SAMPLE, 4))
     case.cmd(enc.read(enc.T_SAMPLE, 5), "index = window length")
@@ -463,38 +463,38 @@ def case_errors(p):
     return case
 
 
-def busy_commands(case, p, start, spacing=2):
+def busy_commands(case, params, start, spacing=2):
     """Every configuration command at `spacing`-cycle steps from `start`: each one BUSY."""
     words = [enc.clear(), enc.set_dim(1, 1, 1), enc.wr_row("A", 0, 1), enc.wr_row("B", 0, 1),
              enc.wr_row("C", 0, 1), enc.wr_row("D", 0, 1), enc.capture(1), enc.solve()]
     return [(start + spacing * index, word) for index, word in enumerate(words)]
 
 
-def case_busy(p):
+def case_busy(params):
     case = Case("ls_busy", "BUSY for every configuration command during a capture and a solve; "
-                "READ, STATUS, NOP accepted; order RANGE before BUSY before NO_DIM", p, 14)
+                "READ, STATUS, NOP accepted; order RANGE before BUSY before NO_DIM", params, 14)
     rng = case.rng
-    n, m, l = min(4, p.N), min(3, p.M), min(2, p.L)
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = min(4, params.N), min(3, params.M), min(2, params.L)
+    tap, written = random_system(rng, params, n, m, l)
     case.block(tap)
     case.load(n, m, l, *written)
-    length = min(12, p.T_MAX)
-    samples = random_samples(rng, p, length, gap_pct=100, max_gap=3)
+    length = min(12, params.T_MAX)
+    samples = random_samples(rng, params, length, gap_pct=100, max_gap=3)
     events = [(0, enc.capture(length))]
-    events += busy_commands(case, p, 1)
+    events += busy_commands(case, params, 1)
     tail = events[-1][0]
     events += [(tail + 2, enc.status()), (tail + 4, enc.read(enc.T_SAMPLE, 0)),
                (tail + 6, enc.capture(0)), (tail + 8, enc.nop()), (tail + 9, enc.read(enc.T_DIM)),
                (tail + 11, enc.read(enc.T_A, 0))]
     case.schedule(samples, events, "commands during a gapped capture")
     rows = length * m + 2 * n
-    events = [(0, enc.solve())] + busy_commands(case, p, 1)
+    events = [(0, enc.solve())] + busy_commands(case, params, 1)
     events += [(18, enc.status()), (20, enc.read(enc.T_SAMPLE, length - 1)), (22, enc.nop())]
     assert 22 + 2 < rows + 3
     case.schedule([], events, "commands during a solve")
     case.comment("BUSY before NO_DIM: SOLVE with m = 0 while a capture runs")
     case.cmd(enc.set_dim(n, 0, l))
-    capture_window(case, random_samples(rng, p, length), length,
+    capture_window(case, random_samples(rng, params, length), length,
                    extra=[(3, enc.solve()), (5, enc.status())])
     case.cmd(enc.solve(), "NO_DIM")
     case.cmd(enc.set_dim(n, m, l))
@@ -503,17 +503,17 @@ def case_busy(p):
     return case
 
 
-def case_busy_edges(p):
+def case_busy_edges(params):
     case = Case("ls_busy_edges", "a command in the cycle the last word is taken is still busy; "
-                "one cycle later it is accepted", p, 15)
+                "one cycle later it is accepted", params, 15)
     rng = case.rng
-    n, m, l = min(3, p.N), min(2, p.M), min(2, p.L)
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = min(3, params.N), min(2, params.M), min(2, params.L)
+    tap, written = random_system(rng, params, n, m, l)
     case.block(tap)
     case.load(n, m, l, *written)
     length = 4
     # Full rate from stream cycle 2: the capture ends in 5, its word is taken in 7.
-    samples = [(2 if i == 0 else 0, int(rng.integers(0, 1 << p.L)), 0) for i in range(length)]
+    samples = [(2 if i == 0 else 0, int(rng.integers(0, 1 << params.L)), 0) for i in range(length)]
     case.schedule(samples, [(0, enc.capture(length)), (7, enc.solve())], "SOLVE with the CAPTURE word")
     case.schedule(samples, [(0, enc.capture(length)), (8, enc.solve())], "SOLVE one cycle later")
     case.schedule(samples, [(0, enc.capture(length)), (6, enc.read(enc.T_SAMPLE, 0)),
@@ -529,16 +529,16 @@ def case_busy_edges(p):
     return case
 
 
-def case_random(p, index):
+def case_random(params, index):
     case = Case(f"ls_random_{index}", "random blocks, dimensions, starts, windows, gaps and "
-                "faults; each window solved with its block and with other settings", p, 100 + index)
+                "faults; each window solved with its block and with other settings", params, 100 + index)
     rng = case.rng
     for trial in range(6):
-        n = int(rng.integers(1, p.N + 1))
-        m = int(rng.integers(1, p.M + 1))
-        l = int(rng.integers(0, p.L + 1))
-        length = int(rng.integers(1, p.T_MAX + 1))
-        tap, written = random_system(rng, p, n, m, l)
+        n = int(rng.integers(1, params.N + 1))
+        m = int(rng.integers(1, params.M + 1))
+        l = int(rng.integers(0, params.L + 1))
+        length = int(rng.integers(1, params.T_MAX + 1))
+        tap, written = random_system(rng, params, n, m, l)
         case.block(tap)
         case.load(n, m, l, *written, note=f"trial {trial}: n={n} m={m} l={l} T={length}")
         faults = {}
@@ -546,7 +546,7 @@ def case_random(p, index):
             faults[int(rng.integers(0, length))] = int(rng.integers(1, 1 << m))
         pre = int(rng.integers(0, 3))
         gap_pct = int(rng.choice([0, 0, 20, 60]))
-        samples = random_samples(rng, p, pre + length + 2, gap_pct, 5,
+        samples = random_samples(rng, params, pre + length + 2, gap_pct, 5,
                                  {k + pre: v for k, v in faults.items()})
         capture_window(case, samples, length, pre)
         case.solve()
@@ -568,17 +568,17 @@ def case_random(p, index):
     return case
 
 
-def case_unique(p):
-    case = Case("ls_unique", "full-rank windows: UNIQUE, s(0) and s(T) fully known", p, 16)
+def case_unique(params):
+    case = Case("ls_unique", "full-rank windows: UNIQUE, s(0) and s(T) fully known", params, 16)
     rng = case.rng
     found = 0
-    for n in sorted({1, 2, p.N // 2, p.N}):
+    for n in sorted({1, 2, params.N // 2, params.N}):
         for _ in range(50):
-            m = int(rng.integers(1, p.M + 1))
-            l = int(rng.integers(0, p.L + 1))
-            tap, written = random_system(rng, p, n, m, l)
-            length = p.T_MAX
-            dev = enc.Device(p)
+            m = int(rng.integers(1, params.M + 1))
+            l = int(rng.integers(0, params.L + 1))
+            tap, written = random_system(rng, params, n, m, l)
+            length = params.T_MAX
+            dev = enc.Device(params)
             for word in [enc.set_dim(n, m, l)]:
                 dev.command(word)
             trial = TapBlock(n, m, l, tap.a, tap.b, tap.c, tap.d, tap.state)
@@ -591,33 +591,33 @@ def case_unique(p):
         found += 1
         case.block(tap)
         case.load(n, m, l, *written, note=f"observable block n={n} m={m} l={l}")
-        samples = random_samples(rng, p, length, gap_pct=10)
+        samples = random_samples(rng, params, length, gap_pct=10)
         capture_window(case, samples, length)
         case.solve()
     assert found >= 2
     return case
 
 
-def case_inconsistent(p):
+def case_inconsistent(params):
     case = Case("ls_inconsistent", "output-bit faults: INCONSISTENT with the first contradicting "
-                "equation, or a consistent window when the fault is invisible", p, 17)
+                "equation, or a consistent window when the fault is invisible", params, 17)
     rng = case.rng
-    n, m, l = min(4, p.N), min(4, p.M), min(2, p.L)
+    n, m, l = min(4, params.N), min(4, params.M), min(2, params.L)
     for trial in range(8):
-        tap, written = random_system(rng, p, n, m, l)
+        tap, written = random_system(rng, params, n, m, l)
         case.block(tap)
         case.load(n, m, l, *written)
-        length = int(rng.integers(2, p.T_MAX + 1))
+        length = int(rng.integers(2, params.T_MAX + 1))
         where = [0, length - 1, int(rng.integers(0, length))][trial % 3]
         faults = {where: 1 << int(rng.integers(0, m))}
         if trial >= 6:
             faults[int(rng.integers(0, length))] = int(rng.integers(1, 1 << m))
-        samples = random_samples(rng, p, length, gap_pct=25, faults=faults)
+        samples = random_samples(rng, params, length, gap_pct=25, faults=faults)
         capture_window(case, samples, length)
         case.solve()
     case.comment("the widest tag: output M-1 sees nothing, flipped in the last sample of T_MAX")
-    n, m, l = p.N, p.M, p.L
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = params.N, params.M, params.L
+    tap, written = random_system(rng, params, n, m, l)
     tap.c[m - 1] = 0
     tap.d[m - 1] = 0
     wa, wb, wc, wd = written
@@ -627,29 +627,29 @@ def case_inconsistent(p):
     wd[m - 1] = 0
     case.block(tap)
     case.load(n, m, l, wa, wb, wc, wd)
-    samples = random_samples(rng, p, p.T_MAX, gap_pct=10, faults={p.T_MAX - 1: 1 << (m - 1)})
-    capture_window(case, samples, p.T_MAX)
+    samples = random_samples(rng, params, params.T_MAX, gap_pct=10, faults={params.T_MAX - 1: 1 << (m - 1)})
+    capture_window(case, samples, params.T_MAX)
     case.solve()
     case.comment("the lecture's block: y3 has no state or input, so a flipped y3 contradicts at once")
     tap = lecture_tap(5)
     case.block(tap)
     case.load(4, 4, 2, tap.a, tap.b, tap.c, tap.d)
-    samples = random_samples(rng, p, 4, faults={2: 0b0100})
+    samples = random_samples(rng, params, 4, faults={2: 0b0100})
     capture_window(case, samples, 4)
     case.solve()
     return case
 
 
-def case_abort_capture(p):
+def case_abort_capture(params):
     case = Case("ls_abort_capture", "ABORT in every phase of a capture, and with nothing to end",
-                p, 18)
+                params, 18)
     rng = case.rng
-    n, m, l = min(3, p.N), min(2, p.M), min(1, p.L)
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = min(3, params.N), min(2, params.M), min(1, params.L)
+    tap, written = random_system(rng, params, n, m, l)
     case.block(tap)
     case.load(n, m, l, *written)
-    length = min(6, p.T_MAX)
-    full = [(2 if i == 0 else 0, int(rng.integers(0, 1 << p.L)), 0) for i in range(length)]
+    length = min(6, params.T_MAX)
+    full = [(2 if i == 0 else 0, int(rng.integers(0, 1 << params.L)), 0) for i in range(length)]
     last = 2 + length - 1  # cycle of the last sample with a CAPTURE in cycle 0
     for abort_at, note in ((1, "strobe in the first capture cycle: nothing stored"),
                            (3, "after two samples"),
@@ -660,7 +660,7 @@ def case_abort_capture(p):
         case.cmd(enc.status())
         case.cmd(enc.solve())
         case.cmd(enc.read(enc.T_SAMPLE, 0))
-    gapped = random_samples(rng, p, length, gap_pct=60, max_gap=6)
+    gapped = random_samples(rng, params, length, gap_pct=60, max_gap=6)
     case.schedule(gapped, [(0, enc.capture(length)), (9, enc.abort()), (10, enc.abort())],
                   "gapped capture, two ABORTs")
     case.schedule([], [(0, enc.abort()), (1, enc.abort())], "ABORT while idle: no word")
@@ -668,15 +668,15 @@ def case_abort_capture(p):
     return case
 
 
-def case_abort_solve(p):
-    case = Case("ls_abort_solve", "ABORT in every phase of a solve; the window is kept", p, 19)
+def case_abort_solve(params):
+    case = Case("ls_abort_solve", "ABORT in every phase of a solve; the window is kept", params, 19)
     rng = case.rng
-    n, m, l = min(5, p.N), min(3, p.M), min(2, p.L)
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = min(5, params.N), min(3, params.M), min(2, params.L)
+    tap, written = random_system(rng, params, n, m, l)
     case.block(tap)
     case.load(n, m, l, *written)
-    length = min(7, p.T_MAX)
-    capture_window(case, random_samples(rng, p, length, gap_pct=30), length)
+    length = min(7, params.T_MAX)
+    capture_window(case, random_samples(rng, params, length, gap_pct=30), length)
     rows = length * m + 2 * n
     for abort_at, note in ((1, "first cycle"), (rows // 2, "during the rows"),
                            (rows + 1, "strobe with the last row: ABORTED"),
@@ -690,16 +690,16 @@ def case_abort_solve(p):
     return case
 
 
-def case_timeout(p):
-    limit = p.CAPTURE_TIMEOUT
+def case_timeout(params):
+    limit = params.CAPTURE_TIMEOUT
     case = Case("ls_timeout", f"capture timeout at CAPTURE_TIMEOUT = {limit}: a sample after "
-                f"{limit - 1} idle cycles is taken, {limit} idle cycles end the capture", p, 20)
+                f"{limit - 1} idle cycles is taken, {limit} idle cycles end the capture", params, 20)
     rng = case.rng
-    n, m, l = min(3, p.N), min(2, p.M), min(1, p.L)
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = min(3, params.N), min(2, params.M), min(1, params.L)
+    tap, written = random_system(rng, params, n, m, l)
     case.block(tap)
     case.load(n, m, l, *written)
-    capture_window(case, random_samples(rng, p, 3), 3, note="a window that the next CAPTURE discards")
+    capture_window(case, random_samples(rng, params, 3), 3, note="a window that the next CAPTURE discards")
     samples = [(2, 1, 0), (limit - 1, 0, 0), (0, 1, 0)]
     case.schedule(samples, [(0, enc.capture(3))], "gaps of CAPTURE_TIMEOUT - 1")
     case.solve()
@@ -720,25 +720,25 @@ def case_timeout(p):
     return case
 
 
-def case_reset(p):
+def case_reset(params):
     case = Case("ls_reset", "reset in idle, in a capture, in a solve and with words on res; "
-                "everything reads as after power-up", p, 21)
+                "everything reads as after power-up", params, 21)
     rng = case.rng
-    n, m, l = min(4, p.N), min(3, p.M), min(2, p.L)
-    tap, written = random_system(rng, p, n, m, l)
-    length = min(8, p.T_MAX)
+    n, m, l = min(4, params.N), min(3, params.M), min(2, params.L)
+    tap, written = random_system(rng, params, n, m, l)
+    length = min(8, params.T_MAX)
 
     def after_reset():
         case.cmd(enc.status())
         case.cmd(enc.read(enc.T_DIM))
         case.cmd(enc.read(enc.T_A, 0))
-        case.cmd(enc.read(enc.T_D, p.M - 1))
+        case.cmd(enc.read(enc.T_D, params.M - 1))
         case.cmd(enc.solve())
         case.cmd(enc.read(enc.T_SAMPLE, 0))
 
     def ready():
         case.load(n, m, l, *written)
-        capture_window(case, random_samples(rng, p, length), length)
+        capture_window(case, random_samples(rng, params, length), length)
 
     case.block(tap)
     ready()
@@ -747,7 +747,7 @@ def case_reset(p):
     after_reset()
     ready()
     case.comment("reset in the middle of a capture: no CAPTURE word")
-    samples = random_samples(rng, p, length, gap_pct=50, max_gap=3)
+    samples = random_samples(rng, params, length, gap_pct=50, max_gap=3)
     case.schedule(samples, [(0, enc.capture(length)), (4, enc.status())], finish=False)
     case.raw("idle 8")
     case.reset(3)
@@ -777,21 +777,21 @@ def case_reset(p):
     after_reset()
     case.comment("the block works after all this")
     case.load(n, m, l, *written)
-    capture_window(case, random_samples(rng, p, length, gap_pct=30), length)
+    capture_window(case, random_samples(rng, params, length, gap_pct=30), length)
     case.solve()
     return case
 
 
-def case_targets(p):
+def case_targets(params):
     case = Case("ls_targets", "targets: full-rate capture, no sample lost or duplicated, and the "
-                "SOLVE header within T*m + 2n + 8 cycles", p, 22)
+                "SOLVE header within T*m + 2n + 8 cycles", params, 22)
     rng = case.rng
-    for n, m, l, length in ((p.N, p.M, p.L, p.T_MAX), (1, 1, 1, 1), (p.N // 2 or 1, p.M, 1, p.T_MAX),
-                            (p.N, 1, p.L, p.T_MAX // 2 or 1)):
-        tap, written = random_system(rng, p, n, m, l)
+    for n, m, l, length in ((params.N, params.M, params.L, params.T_MAX), (1, 1, 1, 1), (params.N // 2 or 1, params.M, 1, params.T_MAX),
+                            (params.N, 1, params.L, params.T_MAX // 2 or 1)):
+        tap, written = random_system(rng, params, n, m, l)
         case.block(tap)
         case.load(n, m, l, *written, note=f"n={n} m={m} l={l} T={length}")
-        samples = [(2 if i == 0 else 0, int(rng.integers(0, 1 << p.L)), 0) for i in range(length + 3)]
+        samples = [(2 if i == 0 else 0, int(rng.integers(0, 1 << params.L)), 0) for i in range(length + 3)]
         case.schedule(samples, [(0, enc.capture(length))], "one sample every cycle from c+2")
         for index in range(length):
             case.cmd(enc.read(enc.T_SAMPLE, index))
@@ -799,16 +799,16 @@ def case_targets(p):
     return case
 
 
-def case_tap_edges(p):
+def case_tap_edges(params):
     case = Case("ls_tap_edges", "samples in the CAPTURE cycle and the next are not stored, the "
-                "one in c+2 is; samples after the end are ignored", p, 23)
+                "one in c+2 is; samples after the end are ignored", params, 23)
     rng = case.rng
-    n, m, l = min(4, p.N), min(2, p.M), min(2, p.L)
-    tap, written = random_system(rng, p, n, m, l)
+    n, m, l = min(4, params.N), min(2, params.M), min(2, params.L)
+    tap, written = random_system(rng, params, n, m, l)
     case.block(tap)
     case.load(n, m, l, *written)
-    length = min(5, p.T_MAX)
-    samples = [(0, int(rng.integers(0, 1 << p.L)), 0) for _ in range(length + 6)]
+    length = min(5, params.T_MAX)
+    samples = [(0, int(rng.integers(0, 1 << params.L)), 0) for _ in range(length + 6)]
     case.schedule(samples, [(2, enc.capture(length))], "CAPTURE in stream cycle 2: samples 2, 3 not stored")
     for index in range(length):
         case.cmd(enc.read(enc.T_SAMPLE, index))
@@ -818,19 +818,19 @@ def case_tap_edges(p):
     return case
 
 
-def case_backpressure(p, index):
+def case_backpressure(params, index):
     case = Case(f"ls_backpressure_{index}", "random res back-pressure through captures, groups "
-                "and replies", p, 300 + index)
+                "and replies", params, 300 + index)
     rng = case.rng
     for trial in range(4):
-        n = int(rng.integers(1, p.N + 1))
-        m = int(rng.integers(1, p.M + 1))
-        l = int(rng.integers(0, p.L + 1))
-        length = int(rng.integers(1, p.T_MAX + 1))
-        tap, written = random_system(rng, p, n, m, l)
+        n = int(rng.integers(1, params.N + 1))
+        m = int(rng.integers(1, params.M + 1))
+        l = int(rng.integers(0, params.L + 1))
+        length = int(rng.integers(1, params.T_MAX + 1))
+        tap, written = random_system(rng, params, n, m, l)
         case.block(tap)
         case.load(n, m, l, *written)
-        samples = random_samples(rng, p, length, gap_pct=30)
+        samples = random_samples(rng, params, length, gap_pct=30)
         capture_window(case, samples, length)
         case.resstall(int(rng.choice([30, 60, 90])))
         for _ in range(3):
@@ -860,21 +860,21 @@ def case_backpressure(p, index):
     return case
 
 
-def case_dims(p):
-    case = Case("ls_dims", "dimensions at both ends: n = 1, m = 1, l = 0, n = N, m = M, l = L", p, 24)
+def case_dims(params):
+    case = Case("ls_dims", "dimensions at both ends: n = 1, m = 1, l = 0, n = N, m = M, l = L", params, 24)
     rng = case.rng
-    for n, m, l in ((1, 1, 0), (1, p.M, p.L), (p.N, 1, 0), (p.N, p.M, p.L), (2, 1, p.L)):
-        tap, written = random_system(rng, p, n, m, l)
+    for n, m, l in ((1, 1, 0), (1, params.M, params.L), (params.N, 1, 0), (params.N, params.M, params.L), (2, 1, params.L)):
+        tap, written = random_system(rng, params, n, m, l)
         case.block(tap)
         case.load(n, m, l, *written, note=f"n={n} m={m} l={l}")
-        length = int(rng.integers(1, p.T_MAX + 1))
-        capture_window(case, random_samples(rng, p, length, gap_pct=20), length)
+        length = int(rng.integers(1, params.T_MAX + 1))
+        capture_window(case, random_samples(rng, params, length, gap_pct=20), length)
         case.solve()
     return case
 
 
-def case_error_count(p):
-    case = Case("ls_error_count", "the error count saturates at 255; CLEAR keeps it", p, 25)
+def case_error_count(params):
+    case = Case("ls_error_count", "the error count saturates at 255; CLEAR keeps it", params, 25)
     for index in range(258):
         case.cmd(0xC0000000 | index)
         if index in (0, 254, 255):
@@ -884,27 +884,27 @@ def case_error_count(p):
     return case
 
 
-def random_command(rng, p, dev):
+def random_command(rng, params, dev):
     """Any command, with fields mostly in range."""
     choice = int(rng.integers(0, 14))
     if choice == 0:
         return enc.status()
     if choice == 1:
         target = int(rng.integers(0, 7))
-        limit = {0: p.N, 1: p.N, 2: p.M, 3: p.M, 4: max(dev.win_len, 1), 5: 1}.get(target, 1)
+        limit = {0: params.N, 1: params.N, 2: params.M, 3: params.M, 4: max(dev.win_len, 1), 5: 1}.get(target, 1)
         return enc.read(target, int(rng.integers(0, limit + 1)))
     if choice == 2:
         return enc.nop(int(rng.integers(0, 1 << 28)))
     if choice == 3:
         name = str(rng.choice(["A", "B", "C", "D"]))
-        rows = p.N if name in "AB" else p.M
-        width = p.N if name in "AC" else p.L
+        rows = params.N if name in "AB" else params.M
+        width = params.N if name in "AC" else params.L
         return enc.wr_row(name, int(rng.integers(0, rows)), int(rng.integers(0, 1 << width)))
     if choice == 4:
-        return enc.set_dim(int(rng.integers(1, p.N + 1)), int(rng.integers(1, p.M + 1)),
-                           int(rng.integers(0, p.L + 1)))
+        return enc.set_dim(int(rng.integers(1, params.N + 1)), int(rng.integers(1, params.M + 1)),
+                           int(rng.integers(0, params.L + 1)))
     if choice == 5:
-        return enc.capture(int(rng.integers(0, p.T_MAX + 2)))
+        return enc.capture(int(rng.integers(0, params.T_MAX + 2)))
     if choice in (6, 7):
         return enc.solve()
     if choice in (8, 9, 10):
@@ -913,25 +913,25 @@ def random_command(rng, p, dev):
         return (int(rng.integers(12, 16)) << 28) | int(rng.integers(0, 1 << 28))
     if choice == 12:
         return enc.clear()
-    return enc.read(enc.T_SAMPLE, int(rng.integers(0, p.T_MAX)))
+    return enc.read(enc.T_SAMPLE, int(rng.integers(0, params.T_MAX)))
 
 
-def case_chaos(p, index):
+def case_chaos(params, index):
     case = Case(f"ls_chaos_{index}", "random commands at random cycles through captures and "
-                "solves: BUSY, ABORT, replies, writes between operations", p, 400 + index)
+                "solves: BUSY, ABORT, replies, writes between operations", params, 400 + index)
     rng = case.rng
     rounds = 0
     while rounds < 12:
         if case.dev.n == 0 or case.dev.m == 0 or rng.integers(0, 3) == 0:
-            n = int(rng.integers(1, p.N + 1))
-            m = int(rng.integers(1, p.M + 1))
-            l = int(rng.integers(0, p.L + 1))
-            tap, written = random_system(rng, p, n, m, l)
+            n = int(rng.integers(1, params.N + 1))
+            m = int(rng.integers(1, params.M + 1))
+            l = int(rng.integers(0, params.L + 1))
+            tap, written = random_system(rng, params, n, m, l)
             case.block(tap)
             case.load(n, m, l, *written, note=f"round {rounds}: n={n} m={m} l={l}")
-        length = int(rng.integers(1, p.T_MAX + 1))
-        samples = random_samples(rng, p, length + int(rng.integers(0, 4)), int(rng.choice([0, 30, 70])), 6)
-        span = sum(gap + 1 for gap, _, _ in samples) + length * p.M + 2 * p.N + 24
+        length = int(rng.integers(1, params.T_MAX + 1))
+        samples = random_samples(rng, params, length + int(rng.integers(0, 4)), int(rng.choice([0, 30, 70])), 6)
+        span = sum(gap + 1 for gap, _, _ in samples) + length * params.M + 2 * params.N + 24
         events = {int(rng.integers(0, 3)): enc.capture(length)}
         for _ in range(int(rng.integers(4, 16))):
             events[int(rng.integers(1, span))] = None
@@ -942,7 +942,7 @@ def case_chaos(p, index):
             command_rng = np.random.default_rng(int(rng.integers(0, 1 << 30)))
             for at, word in events:
                 picked.append((at, word if word is not None else
-                               random_command(command_rng, p, trial.dev)))
+                               random_command(command_rng, params, trial.dev)))
             try:
                 trial.schedule(samples, picked, f"round {rounds}")
             except ScheduleConflict as conflict:
@@ -956,21 +956,21 @@ def case_chaos(p, index):
     return case
 
 
-def top_cases(p):
-    return [case_lecture(p), case_commands(p), case_errors(p), case_busy(p), case_busy_edges(p),
-            case_random(p, 1), case_random(p, 2), case_random(p, 3), case_unique(p),
-            case_inconsistent(p), case_abort_capture(p), case_abort_solve(p), case_timeout(p),
-            case_reset(p), case_targets(p), case_tap_edges(p), case_backpressure(p, 1),
-            case_backpressure(p, 2), case_dims(p), case_error_count(p), case_chaos(p, 1),
-            case_chaos(p, 2), case_chaos(p, 3), case_chaos(p, 4)]
+def top_cases(params):
+    return [case_lecture(params), case_commands(params), case_errors(params), case_busy(params), case_busy_edges(params),
+            case_random(params, 1), case_random(params, 2), case_random(params, 3), case_unique(params),
+            case_inconsistent(params), case_abort_capture(params), case_abort_solve(params), case_timeout(params),
+            case_reset(params), case_targets(params), case_tap_edges(params), case_backpressure(params, 1),
+            case_backpressure(params, 2), case_dims(params), case_error_count(params), case_chaos(params, 1),
+            case_chaos(params, 2), case_chaos(params, 3), case_chaos(params, 4)]
 
 
 # ---------------------------------------------------------------- unit vectors
-def elim_vectors(p, name, seed, solves):
+def elim_vectors(params, name, seed, solves):
     """ls_elim rows with the expected result of each, from ranks and row spaces of the rows
     before it (ls_model), not from a pivot order."""
     rng = np.random.default_rng(seed)
-    N = p.N
+    N = params.N
     lines = [f"# {name}: ls_elim row streams at N = {N}", HEADER_NOTE, f"params {N}"]
     for _ in range(solves):
         n = int(rng.integers(1, N + 1))
@@ -1083,11 +1083,11 @@ def elim_expectations(rows, n, N, rng, abort_at, abort_alone=False):
     return lines
 
 
-def elim_directed(p):
+def elim_directed(params):
     """Hand-picked ls_elim streams: a first row [0 | 1], zero queries, a full identity, the
     same row twice, an inconsistency on the last equation, an ABORT strobe before any row and
     after the end."""
-    N = p.N
+    N = params.N
     rng = np.random.default_rng(499)
     full = (1 << N) - 1
     streams = [
@@ -1121,23 +1121,23 @@ def elim_directed(p):
     return "\n".join(lines) + "\n"
 
 
-def eqgen_vectors(p, name, seed, solves):
+def eqgen_vectors(params, name, seed, solves):
     """ls_eqgen configurations and windows with every row it must emit (ls_model equations,
     then the query rows e_j and the rows of A^T with q(T))."""
     rng = np.random.default_rng(seed)
-    lines = [f"# {name}: ls_eqgen rows at N={p.N} M={p.M} L={p.L} T_MAX={p.T_MAX}", HEADER_NOTE,
-             f"params {p.N} {p.M} {p.L} {p.T_MAX}"]
+    lines = [f"# {name}: ls_eqgen rows at N={params.N} M={params.M} L={params.L} T_MAX={params.T_MAX}", HEADER_NOTE,
+             f"params {params.N} {params.M} {params.L} {params.T_MAX}"]
     for trial in range(solves):
-        n = int(rng.integers(1, p.N + 1))
-        m = int(rng.integers(1, p.M + 1))
-        l = int(rng.integers(0, p.L + 1))
-        length = int(rng.integers(1, p.T_MAX + 1))
+        n = int(rng.integers(1, params.N + 1))
+        m = int(rng.integers(1, params.M + 1))
+        l = int(rng.integers(0, params.L + 1))
+        length = int(rng.integers(1, params.T_MAX + 1))
         if trial == 0:
-            n, m, l, length = p.N, p.M, p.L, p.T_MAX
-        _, (wa, wb, wc, wd) = random_system(rng, p, n, m, l)
-        window = [(int(rng.integers(0, 1 << p.L)), int(rng.integers(0, 1 << p.M)))
-                  for _ in range(p.T_MAX)]
-        dev = enc.Device(p)
+            n, m, l, length = params.N, params.M, params.L, params.T_MAX
+        _, (wa, wb, wc, wd) = random_system(rng, params, n, m, l)
+        window = [(int(rng.integers(0, 1 << params.L)), int(rng.integers(0, 1 << params.M)))
+                  for _ in range(params.T_MAX)]
+        dev = enc.Device(params)
         dev.a, dev.b, dev.c, dev.d = wa, wb, wc, wd
         dev.n, dev.m, dev.l = n, m, l
         dev.window = window[:length]
@@ -1173,7 +1173,7 @@ def eqgen_vectors(p, name, seed, solves):
     return "\n".join(lines) + "\n"
 
 
-def unit_sets(p):
+def unit_sets(params):
     elim = [(f"elim_random_{k}", 500 + k, 60) for k in range(1, 4)]
     eqgen = [(f"eqgen_random_{k}", 600 + k, 24) for k in range(1, 4)]
     return elim, eqgen
@@ -1188,19 +1188,19 @@ def main(argv):
     parser.add_argument("--T_MAX", type=int, default=16)
     parser.add_argument("--CAPTURE_TIMEOUT", type=int, default=1024)
     args = parser.parse_args(argv[1:])
-    p = Params(args.N, args.M, args.L, args.T_MAX, args.CAPTURE_TIMEOUT)
+    params = Params(args.N, args.M, args.L, args.T_MAX, args.CAPTURE_TIMEOUT)
     out = Path(args.outdir)
     (out / "elim").mkdir(parents=True, exist_ok=True)
     (out / "eqgen").mkdir(parents=True, exist_ok=True)
-    for case in top_cases(p):
+    for case in top_cases(params):
         (out / f"{case.name}.case").write_text(case.text())
         print(f"{case.name}: {case.expects} expected words")
-    elim, eqgen = unit_sets(p)
+    elim, eqgen = unit_sets(params)
     for name, seed, solves in elim:
-        (out / "elim" / f"{name}.vec").write_text(elim_vectors(p, name, seed, solves))
-    (out / "elim" / "elim_directed.vec").write_text(elim_directed(p))
+        (out / "elim" / f"{name}.vec").write_text(elim_vectors(params, name, seed, solves))
+    (out / "elim" / "elim_directed.vec").write_text(elim_directed(params))
     for name, seed, solves in eqgen:
-        (out / "eqgen" / f"{name}.vec").write_text(eqgen_vectors(p, name, seed, solves))
+        (out / "eqgen" / f"{name}.vec").write_text(eqgen_vectors(params, name, seed, solves))
     print(f"{len(elim)} ls_elim and {len(eqgen)} ls_eqgen vector files")
 
 

@@ -154,15 +154,15 @@ class Device:
     completes captures with the samples the window holds."""
 
     def __init__(self, params=Params()):
-        self.p = params
+        self.params = params
         self.reset()
 
     def reset(self):
-        p = self.p
-        self.a = [0] * p.N
-        self.b = [0] * p.N
-        self.c = [0] * p.M
-        self.d = [0] * p.M
+        params = self.params
+        self.a = [0] * params.N
+        self.b = [0] * params.N
+        self.c = [0] * params.M
+        self.d = [0] * params.M
         self.n = self.m = self.l = 0
         self.window = []  # (u, y) raw tap samples
         self.win_len = 0
@@ -175,26 +175,26 @@ class Device:
 
     def range_error(self, word):
         """The RANGE check of the command table."""
-        p = self.p
+        params = self.params
         opcode = word >> 28
         row = (word >> 16) & 31
         if opcode == SET_DIM:
-            return ((word >> 16) & 31) > p.N or ((word >> 8) & 15) > p.M or (word & 15) > p.L
+            return ((word >> 16) & 31) > params.N or ((word >> 8) & 15) > params.M or (word & 15) > params.L
         if opcode in (WR_A, WR_C):
-            return row >= (p.N if opcode == WR_A else p.M) or (word & 0xFFFF) >> p.N != 0
+            return row >= (params.N if opcode == WR_A else params.M) or (word & 0xFFFF) >> params.N != 0
         if opcode in (WR_B, WR_D):
-            return row >= (p.N if opcode == WR_B else p.M) or (word & 0xFF) >> p.L != 0
+            return row >= (params.N if opcode == WR_B else params.M) or (word & 0xFF) >> params.L != 0
         if opcode == CAPTURE:
             length = word & 63
-            return length == 0 or length > p.T_MAX
+            return length == 0 or length > params.T_MAX
         if opcode == READ:
             target = (word >> 24) & 7
             if target > T_DIM:
                 return True
             if target in (T_A, T_B):
-                return row >= p.N
+                return row >= params.N
             if target in (T_C, T_D):
-                return row >= p.M
+                return row >= params.M
             if target == T_SAMPLE:
                 return row >= self.win_len
         return False
@@ -203,7 +203,7 @@ class Device:
         """Answers one command word taken while the block is (not) busy. Returns (replies,
         starts): the reply words of ls_cmd and whether it starts an operation (CAPTURE or
         SOLVE accepted)."""
-        p = self.p
+        params = self.params
         if busy is None:
             busy = self.op != OP_IDLE
         opcode = word >> 28
@@ -219,10 +219,10 @@ class Device:
             return [self._reject(NO_WINDOW, opcode)], False
         row = (word >> 16) & 31
         if opcode == CLEAR:
-            self.a = [0] * p.N
-            self.b = [0] * p.N
-            self.c = [0] * p.M
-            self.d = [0] * p.M
+            self.a = [0] * params.N
+            self.b = [0] * params.N
+            self.c = [0] * params.M
+            self.d = [0] * params.M
             self.n = self.m = self.l = 0
         elif opcode == SET_DIM:
             self.n, self.m, self.l = (word >> 16) & 31, (word >> 8) & 15, word & 15

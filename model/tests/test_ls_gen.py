@@ -72,13 +72,13 @@ def test_error_count_saturates():
 def test_solve_ignores_bits_beyond_the_dimensions():
     """Rows and columns beyond n, m, l change nothing."""
     rng = np.random.default_rng(5)
-    p = enc.Params()
-    tap, written = gen_ls_cases.random_system(rng, p, 3, 2, 1)
-    clean = gen_ls_cases.random_system(np.random.default_rng(5), p, 3, 2, 1, junk=False)[1]
+    params = enc.Params()
+    tap, written = gen_ls_cases.random_system(rng, params, 3, 2, 1)
+    clean = gen_ls_cases.random_system(np.random.default_rng(5), params, 3, 2, 1, junk=False)[1]
     window = [(int(rng.integers(0, 4)), int(rng.integers(0, 16))) for _ in range(6)]
     groups = []
     for rows in (written, clean):
-        dev = enc.Device(p)
+        dev = enc.Device(params)
         dev.command(enc.set_dim(3, 2, 1))
         for name, matrix in zip("ABCD", rows):
             for index, row in enumerate(matrix):
@@ -92,8 +92,8 @@ def test_solve_ignores_bits_beyond_the_dimensions():
 
 def test_elim_vectors_agree_with_stream_events():
     """The generator's per-row outcomes (cached row space) against ls_model.stream_events."""
-    p = enc.Params()
-    text = gen_ls_cases.elim_vectors(p, "check", 77, 12)
+    params = enc.Params()
+    text = gen_ls_cases.elim_vectors(params, "check", 77, 12)
     rows = []
     for line in text.splitlines():
         tokens = line.split()
@@ -102,7 +102,7 @@ def test_elim_vectors_agree_with_stream_events():
         if tokens and tokens[0] == "row" and tokens[1] == "0":
             rows.append((int(tokens[2], 16), int(tokens[3]), int(tokens[8])))
         if tokens and tokens[0] == "done" and tokens[1] == "0" and tokens[2] == "0":
-            width = p.N
+            width = params.N
             events = ls_model.stream_events(
                 [(ls_model.int_to_bits(coef, width), rhs) for coef, rhs, _ in rows], width)
             assert [rank for _, rank in events] == [rank for _, _, rank in rows]

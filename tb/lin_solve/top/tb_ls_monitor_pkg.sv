@@ -106,60 +106,61 @@ package tb_ls_monitor_pkg;
     endfunction
 
     // ------------------------------------------------------------ one cycle
-    function void tick(pins_t p, longint cycle);
+    function void tick(pins_t pins, longint cycle);
       bit new_word;
-      if (p.lin_valid === 1'b1) lin_history[cycle] = 1;
-      if (p.rst_n !== 1'b1) begin
+      if (pins.lin_valid === 1'b1) lin_history[cycle] = 1;
+      if (pins.rst_n !== 1'b1) begin
         if (started && have_prev && prev.rst_n === 1'b1) resets++;
         drop_all();
-        prev = p;
+        prev = pins;
         have_prev = 1;
         started = 1;
         drive.res_ready = next_res_ready();
         return;
       end
       if (!started) begin
-        prev = p;
+        prev = pins;
         have_prev = 1;
         drive.res_ready = next_res_ready();
         return;
       end
-      if ($isunknown(p.cmd_ready) || $isunknown(p.res_valid) || $isunknown(p.busy))
+      if ($isunknown(pins.cmd_ready) || $isunknown(pins.res_valid) || $isunknown(pins.busy))
         fail(cycle, "X on cmd_ready, res_valid or busy");
-      if (p.res_valid && $isunknown(p.res_data)) fail(cycle, "X on res_data while valid");
+      if (pins.res_valid && $isunknown(pins.res_data)) fail(cycle, "X on res_data while valid");
       // The first cycle out of reset shows the reset values of the registered outputs.
       if (prev.rst_n !== 1'b1) begin
-        if (p.res_valid || p.busy || !p.cmd_ready)
+        if (pins.res_valid || pins.busy || !pins.cmd_ready)
           fail(cycle, $sformatf(
                "after reset: res_valid=%0d busy=%0d cmd_ready=%0d, expected 0 0 1",
-               p.res_valid,
-               p.busy,
-               p.cmd_ready
+               pins.res_valid,
+               pins.busy,
+               pins.cmd_ready
                ));
       end
       // res: a word not taken stays, unchanged.
-      new_word = p.res_valid && !(prev.rst_n === 1'b1 && prev.res_valid && !prev.res_ready);
+      new_word = pins.res_valid && !(prev.rst_n === 1'b1 && prev.res_valid && !prev.res_ready);
       if (prev.rst_n === 1'b1 && prev.res_valid && !prev.res_ready) begin
-        if (!p.res_valid) fail(cycle, "res_valid dropped before the word was taken");
-        if (p.res_data !== prev.res_data)
+        if (!pins.res_valid) fail(cycle, "res_valid dropped before the word was taken");
+        if (pins.res_data !== prev.res_data)
           fail(cycle, $sformatf(
-               "res_data changed from %08h to %08h while not taken", prev.res_data, p.res_data));
+               "res_data changed from %08h to %08h while not taken", prev.res_data, pins.res_data));
       end
       if (new_word) first_valid = cycle;
-      if (in_group && !p.res_valid) fail(cycle, "gap on res inside a SOLVE group");
+      if (in_group && !pins.res_valid) fail(cycle, "gap on res inside a SOLVE group");
       // cmd_ready is low from the cycle after a reply command until its reply is valid.
       if (reply_due) begin
-        if (new_word && is_reply_word(p.res_data)) begin
+        if (new_word && is_reply_word(pins.res_data)) begin
           if (cycle < reply_cmd_cycle + 2)
             fail(cycle, "reply valid in the cycle after its command: too early");
-          if (!p.cmd_ready) fail(cycle, "cmd_ready still low when the reply is valid on res");
+          if (!pins.cmd_ready) fail(cycle, "cmd_ready still low when the reply is valid on res");
           reply_due = 0;
-        end else if (p.cmd_ready) fail(cycle, "cmd_ready high while a reply is still due");
-      end else if (!p.cmd_ready) fail(cycle, "cmd_ready low with no reply due");
-      if (p.busy !== busy_expected)
-        fail(cycle, $sformatf("busy=%0d, expected %0d (%s)", p.busy, busy_expected, pending_str()));
+        end else if (pins.cmd_ready) fail(cycle, "cmd_ready high while a reply is still due");
+      end else if (!pins.cmd_ready) fail(cycle, "cmd_ready low with no reply due");
+      if (pins.busy !== busy_expected)
+        fail(cycle, $sformatf("busy=%0d, expected %0d (%s)", pins.busy, busy_expected, pending_str()
+             ));
       // Commands taken in this cycle (the kind is what the host drove with the word).
-      if (p.cmd_valid && p.cmd_ready) begin
+      if (pins.cmd_valid && pins.cmd_ready) begin
         if (drive.cmd_kind == "r") begin
           reply_due = 1;
           reply_cmd_cycle = cycle;
@@ -168,8 +169,8 @@ package tb_ls_monitor_pkg;
           busy_expected = 1;
         end
       end
-      if (p.res_valid && p.res_ready) take(p.res_data, cycle);
-      prev = p;
+      if (pins.res_valid && pins.res_ready) take(pins.res_data, cycle);
+      prev = pins;
       drive.res_ready = next_res_ready();
     endfunction
 

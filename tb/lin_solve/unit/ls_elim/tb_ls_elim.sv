@@ -96,11 +96,11 @@ module tb_ls_elim #(
       if ($isunknown(sol.q_valid) || $isunknown(sol.done))
         $fatal(1, "[%0d] X on q_valid or done", cycle);
       if (exp_query.exists(cycle)) begin
-        query_t q;
-        q = exp_query[cycle];
+        query_t due;
+        due = exp_query[cycle];
         if (!sol.q_valid) $fatal(1, "[%0d] query result due, q_valid low", cycle);
-        if (sol.q_final !== q.q_final || sol.q_index !== INDEX_W'(q.q_index) ||
-            sol.q_known !== q.q_known || sol.q_value !== q.q_value)
+        if (sol.q_final !== due.q_final || sol.q_index !== INDEX_W'(due.q_index) ||
+            sol.q_known !== due.q_known || sol.q_value !== due.q_value)
           $fatal(
               1,
               "[%0d] query final=%0d index=%0d known=%0d value=%0d, expected %0d %0d %0d %0d",
@@ -109,20 +109,20 @@ module tb_ls_elim #(
               sol.q_index,
               sol.q_known,
               sol.q_value,
-              q.q_final,
-              q.q_index,
-              q.q_known,
-              q.q_value
+              due.q_final,
+              due.q_index,
+              due.q_known,
+              due.q_value
           );
         n_queries++;
         exp_query.delete(cycle);
       end else if (sol.q_valid) $fatal(1, "[%0d] q_valid with no query result due", cycle);
       if (exp_done.exists(cycle)) begin
-        done_t d;
-        d = exp_done[cycle];
+        done_t ending;
+        ending = exp_done[cycle];
         if (!sol.done) $fatal(1, "[%0d] done due, not high", cycle);
-        check_fields(d, "done");
-        held = d;
+        check_fields(ending, "done");
+        held = ending;
         held_on = 1'b1;
         held_until = -1;
         n_dones++;
@@ -144,10 +144,10 @@ module tb_ls_elim #(
     end
   end
 
-  function automatic void check_fields(done_t d, string what);
-    if (sol.aborted !== d.aborted || sol.inconsistent !== d.inconsistent ||
-        sol.rank !== RANK_W'(d.rank) || sol.bad_sample !== SAMPLE_W'(d.bad_sample) ||
-        sol.bad_output !== OUT_W'(d.bad_output))
+  function automatic void check_fields(done_t fields, string what);
+    if (sol.aborted !== fields.aborted || sol.inconsistent !== fields.inconsistent ||
+        sol.rank !== RANK_W'(fields.rank) || sol.bad_sample !== SAMPLE_W'(fields.bad_sample) ||
+        sol.bad_output !== OUT_W'(fields.bad_output))
       $fatal(
           1,
           "[%0d] %s: aborted=%0d inconsistent=%0d rank=%0d bad=%0d/%0d, expected %0d %0d %0d %0d/%0d",
@@ -158,11 +158,11 @@ module tb_ls_elim #(
           sol.rank,
           sol.bad_sample,
           sol.bad_output,
-          d.aborted,
-          d.inconsistent,
-          d.rank,
-          d.bad_sample,
-          d.bad_output
+          fields.aborted,
+          fields.inconsistent,
+          fields.rank,
+          fields.bad_sample,
+          fields.bad_output
       );
   endfunction
 
@@ -295,13 +295,13 @@ module tb_ls_elim #(
     if (with_abort) ctl.op_abort = 1'b1;
     expect_text = tokens[7];
     if (expect_text == "k0" || expect_text == "k1" || expect_text == "u") begin
-      query_t q;
+      query_t result;
       if (kind == 0) fail("an equation row gives no query result");
-      q.q_final = (kind == 2);
-      q.q_index = dec(tokens[5]);
-      q.q_known = (expect_text != "u");
-      q.q_value = (expect_text == "k1");
-      exp_query[cycle+1] = q;
+      result.q_final = (kind == 2);
+      result.q_index = dec(tokens[5]);
+      result.q_known = (expect_text != "u");
+      result.q_value = (expect_text == "k1");
+      exp_query[cycle+1] = result;
     end else if (expect_text != "-" && expect_text != "x") fail("unknown row expectation");
     exp_rank_at[cycle+1] = dec(tokens[8]);
     last_event = cycle;
@@ -352,17 +352,17 @@ module tb_ls_elim #(
           next_cycle();
         end
         "done": begin
-          done_t d;
+          done_t fields;
           need(tokens, 6);
-          d.aborted = 1'(dec(tokens[1]));
-          d.inconsistent = 1'(dec(tokens[2]));
-          d.rank = dec(tokens[3]);
-          d.bad_sample = dec(tokens[4]);
-          d.bad_output = dec(tokens[5]);
+          fields.aborted = 1'(dec(tokens[1]));
+          fields.inconsistent = 1'(dec(tokens[2]));
+          fields.rank = dec(tokens[3]);
+          fields.bad_sample = dec(tokens[4]);
+          fields.bad_output = dec(tokens[5]);
           // The done of a solve comes in the cycle after its last row or ABORT strobe.
           if (last_event + 1 < cycle) fail("bench: done cycle already passed");
-          exp_done[last_event+1] = d;
-          exp_rank_at[last_event+1] = d.rank;
+          exp_done[last_event+1] = fields;
+          exp_rank_at[last_event+1] = fields.rank;
           if (last_event + 1 == cycle) next_cycle();
           running = 1'b0;
           idle_cycles(2);

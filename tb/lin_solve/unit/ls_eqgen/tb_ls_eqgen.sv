@@ -94,12 +94,12 @@ module tb_ls_eqgen #(
     if (rst_n && rows_quiet) begin
       if ($isunknown(row.valid)) $fatal(1, "[%0d] X on row.valid", cycle);
       if (exp_row.exists(cycle)) begin
-        row_t r;
-        r = exp_row[cycle];
-        if (!row.valid) $fatal(1, "[%0d] row of vector line %0d due, valid low", cycle, r.line);
-        if (row.coef !== r.coef || row.rhs !== r.rhs || row.kind !== KIND_W'(r.kind) ||
-            row.sample !== SAMPLE_W'(r.sample) || row.index !== INDEX_W'(r.index) ||
-            row.last !== r.last)
+        row_t due;
+        due = exp_row[cycle];
+        if (!row.valid) $fatal(1, "[%0d] row of vector line %0d due, valid low", cycle, due.line);
+        if (row.coef !== due.coef || row.rhs !== due.rhs || row.kind !== KIND_W'(due.kind) ||
+            row.sample !== SAMPLE_W'(due.sample) || row.index !== INDEX_W'(due.index) ||
+            row.last !== due.last)
           $fatal(
               1,
               "[%0d] row %h|%0d kind=%0d tag=%0d/%0d last=%0d, expected %h|%0d kind=%0d tag=%0d/%0d last=%0d (vector line %0d)",
@@ -110,13 +110,13 @@ module tb_ls_eqgen #(
               row.sample,
               row.index,
               row.last,
-              r.coef,
-              r.rhs,
-              r.kind,
-              r.sample,
-              r.index,
-              r.last,
-              r.line
+              due.coef,
+              due.rhs,
+              due.kind,
+              due.sample,
+              due.index,
+              due.last,
+              due.line
           );
         n_rows++;
         exp_row.delete(cycle);
@@ -312,16 +312,16 @@ module tb_ls_eqgen #(
           if (abort_delta < 1) fail("ABORT before the cycle after solve_start");
         end
         "row": begin
-          row_t r;
+          row_t entry;
           need(tokens, 7);
-          r.coef = N'(fits(tokens[1], N, "coefficients"));
-          r.rhs = 1'(dec(tokens[2]));
-          r.kind = dec(tokens[3]);
-          r.sample = dec(tokens[4]);
-          r.index = dec(tokens[5]);
-          r.last = 1'(dec(tokens[6]));
-          r.line = line_no;
-          rows.push_back(r);
+          entry.coef = N'(fits(tokens[1], N, "coefficients"));
+          entry.rhs = 1'(dec(tokens[2]));
+          entry.kind = dec(tokens[3]);
+          entry.sample = dec(tokens[4]);
+          entry.index = dec(tokens[5]);
+          entry.last = 1'(dec(tokens[6]));
+          entry.line = line_no;
+          rows.push_back(entry);
         end
         "rows_end": begin
           need(tokens, 1);
