@@ -1,14 +1,21 @@
-// walker_chk: bound assertions of walker: x and verdict stream rules, one verdict per started
+// walker_chk: bound assertions of walker: x and word stream rules, one verdict per started
 // experiment, bank isolation and the swap boundary, response ordering, the timeout boundary,
-// the step bound, RUN bookkeeping and legal state.
+// BANK_ERROR and CHECK timing against the entry read on the bank port, the validated-bank start
+// rule, fail, quiet RUN and SUMMARY, RUN bookkeeping and legal state.
 module walker_chk
   import twig_seq_pkg::*;
 #(
     parameter int X_W = 2,
+    parameter int Y_W = 2,
     parameter int NODES = 32,
     parameter int W_W = 4,
+    parameter int LABEL_W = 5,
     parameter int RUN_W = 8,
-    parameter int TIMEOUT_CYC = 256
+    parameter int TIMEOUT_CYC = 256,
+    localparam int NODE_W = $clog2(NODES),
+    localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W,
+    localparam int NRESP = 2 ** Y_W,
+    localparam int NSYM = 2 ** X_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,25 +25,47 @@ module walker_chk
     input logic y_valid,
     input logic y_ready,
     input logic busy,
+    input logic fail,
     input logic run_start,
     input logic [RUN_W-1:0] run_count,
+    input logic run_quiet,
     input logic abort,
+    input logic fail_clr,
     input logic [$clog2(NODES*(2**W_W-1)+1)-1:0] budget,
     input logic ctl_busy,
     input logic [1:0] ctl_state,
     input logic [RUN_W-1:0] repeats_left,
-    input logic [7:0] stray_count,
+    input logic [6:0] stray_count,
+    input logic ctl_fail,
+    input logic bank_err_evt,
     input logic rd_bank,
+    input logic [NODE_W-1:0] rd_node,
+    input logic rd_used,
+    input logic [X_W-1:0] rd_sym,
+    input logic rd_sync,
+    input logic rd_hdr_par,
+    input logic [NRESP-1:0][1:0] rd_kind,
+    input logic [NRESP-1:0][VAL_W-1:0] rd_value,
+    input logic [NRESP-1:0] rd_br_par,
+    input logic [NSYM-1:0][W_W-1:0] rd_weight,
+    input logic [NSYM-1:0] rd_weight_par,
+    input logic [NRESP-1:0] rd_yalpha,
+    input logic rd_yalpha_par,
     input logic active_bank,
+    input logic active_validated,
     input logic swap_pending,
     input logic walker_idle,
+    input logic bank_err,
     input logic verdict_valid,
     input logic verdict_ready,
     input logic [31:0] verdict_data,
     input logic st_idle,
     input logic st_wait_x,
     input logic st_wait_y,
+    input logic st_check,
     input logic st_verdict,
+    input logic st_skip,
+    input logic st_summary,
     input logic exp_bank,
     input logic [$clog2(NODES+1)-1:0] steps,
     input logic [$clog2(TIMEOUT_CYC+1)-1:0] timer,
@@ -45,6 +74,7 @@ module walker_chk
 );
   localparam int STEP_W = $clog2(NODES + 1);
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
+  localparam logic [6:0] STRAY_MAX = 7'h7F;
   // An experiment in progress must reach its verdict within this many cycles (doc/spec.rst,
   // "Invariants"): at most NODES steps of at most TIMEOUT_CYC cycles each.
   localparam int VERDICT_BOUND = NODES * (TIMEOUT_CYC + 2);
@@ -55,19 +85,28 @@ module walker_chk
   logic x_transfer;
   logic waiting;
   logic stray_event;
+  logic in_exp;  // an experiment is in progress: started, its verdict not yet taken or skipped
+  logic is_summary;
+  logic verdict_shown;  // a walker verdict (not a SUMMARY) is offered
+  logic non_ok_shown;
   assign x_transfer = x_valid && x_ready;
   assign waiting = st_wait_x || st_wait_y;
   assign stray_event = y_valid && y_ready && !resp_accept;
+  assign in_exp = st_wait_x || st_wait_y || st_check || st_verdict || st_skip;
+  assign is_summary = verdict_word.status == ST_SUMMARY;
+  assign verdict_shown = verdict_valid && !is_summary;
+  assign non_ok_shown = verdict_shown && (verdict_word.status != ST_OK);
 
   // ---------------------------------------------------------------- reference state
-  // in_flight: an experiment has started and its verdict has not been taken yet.
   // x_pending: the current step's symbol was taken and its response not yet accepted.
   // x_count: symbols taken on x in the current experiment.
   // exp_budget: the budget in force when the current experiment started.
   // step_age: the spec's timeout count t, kept here from x_valid alone, independent of the
   //           walker's own counter: 1 in the first cycle x is valid for a step.
-  // verdict_wait: cycles of the current experiment without a verdict valid.
-  logic in_flight;
+  // verdict_wait: cycles of the current experiment without a verdict.
+  // entered: the cycle before was the entry of a node (start, or a response accepted), whose
+  //          entry the read port showed then (ent_*).
+  // run_is_quiet, summaries: the current RUN is quiet; SUMMARY words it has offered.
   logic x_pending;
   logic [STEP_W-1:0] x_count;
   logic [SUM_W-1:0] exp_budget;
@@ -75,24 +114,64 @@ module walker_chk
   int step_age_q;
   int step_age;
   int verdict_wait;
+  logic entered;
+  logic [NODE_W-1:0] ent_node;
+  logic ent_hdr_bad;
+  logic ent_slot_bad;
+  logic [X_W-1:0] ent_sym;
+  logic [NSYM-1:0] ent_weight_bad;
+  logic ent_yalpha_bad;
+  logic run_is_quiet;
+  int summaries;
+  logic st_summary_prev;
+  logic summary_taken;
+
+  logic [NSYM-1:0] weight_bad_now;
+  logic yalpha_bad_now;
+  logic slot_bad_now;
+  logic first_cycle;  // the first cycle of an entered node: its x is valid
+  logic fault_sure;  // a parity fault in that node the walker must find now
+  logic fault_none;  // no parity fault there, read at entry or now
+
+  always_comb begin
+    for (int sym = 0; sym < NSYM; sym++)
+    weight_bad_now[sym] = ^{rd_weight[sym], rd_weight_par[sym]};
+    yalpha_bad_now = ^{rd_yalpha, rd_yalpha_par};
+    slot_bad_now   = 1'b0;
+    for (int resp = 0; resp < NRESP; resp++)
+    slot_bad_now |= ^{rd_kind[resp], rd_value[resp], rd_br_par[resp]};
+  end
+
+  assign first_cycle = entered && st_wait_x;
+  // The header and slots are the walker's copy of the entry; the weight and the alphabet are
+  // stored bits that an upset may change between entry and the check: certain when both agree.
+  assign fault_sure = ent_hdr_bad || ent_slot_bad || (ent_weight_bad[ent_sym] &&
+      weight_bad_now[ent_sym]) || (ent_yalpha_bad && yalpha_bad_now);
+  assign fault_none = !ent_hdr_bad && !ent_slot_bad && !ent_weight_bad[ent_sym] &&
+      !weight_bad_now[ent_sym] && !ent_yalpha_bad && !yalpha_bad_now;
 
   assign step_age = (x_valid && !x_valid_prev) ? 1 : step_age_q + 1;
+  assign summary_taken = verdict_valid && verdict_ready && is_summary;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_flight <= 1'b0;
       x_pending <= 1'b0;
       x_count <= '0;
       exp_budget <= '0;
       x_valid_prev <= 1'b0;
       step_age_q <= 0;
       verdict_wait <= 0;
+      entered <= 1'b0;
+      ent_node <= '0;
+      ent_hdr_bad <= 1'b0;
+      ent_slot_bad <= 1'b0;
+      ent_sym <= '0;
+      ent_weight_bad <= '0;
+      ent_yalpha_bad <= 1'b0;
+      run_is_quiet <= 1'b0;
+      summaries <= 0;
+      st_summary_prev <= 1'b0;
     end else begin
-      if (start) begin
-        in_flight <= 1'b1;
-      end else if (verdict_valid && verdict_ready) begin
-        in_flight <= 1'b0;
-      end
       if (x_transfer) begin
         x_pending <= 1'b1;
       end else if (resp_accept || st_verdict) begin
@@ -105,13 +184,28 @@ module walker_chk
         x_count <= x_count + STEP_W'(1);
       end
       x_valid_prev <= x_valid;
-      step_age_q   <= waiting ? step_age : 0;
-      verdict_wait <= (in_flight && !verdict_valid) ? verdict_wait + 1 : 0;
+      step_age_q <= waiting ? step_age : 0;
+      verdict_wait <= (st_wait_x || st_wait_y || st_check) ? verdict_wait + 1 : 0;
+      entered <= start || resp_accept;
+      ent_node <= rd_node;
+      ent_hdr_bad <= ^{rd_used, rd_sync, rd_sym, rd_hdr_par};
+      ent_slot_bad <= slot_bad_now;
+      ent_sym <= rd_sym;
+      ent_weight_bad <= weight_bad_now;
+      ent_yalpha_bad <= yalpha_bad_now;
+      if (run_start) begin
+        run_is_quiet <= run_quiet;
+        summaries <= 0;
+      end else if (st_summary && !st_summary_prev) begin
+        summaries <= summaries + 1;
+      end
+      st_summary_prev <= st_summary;
     end
   end
 
   // ---------------------------------------------------------------- streams
-  // x may be withdrawn only in the cycle its step times out.
+  // x may be withdrawn only in the cycle its step times out, or in the first cycle of a node
+  // with a parity fault (BANK_ERROR).
   stream_chk #(
       .W(X_W),
       .ALLOW_DROP(1'b1)
@@ -121,7 +215,7 @@ module walker_chk
       .valid(x_valid),
       .ready(x_ready),
       .data(x_data),
-      .drop_ok(st_wait_x && (step_age == TIMEOUT_CYC))
+      .drop_ok((st_wait_x && (step_age == TIMEOUT_CYC)) || (first_cycle && !fault_none))
   );
 
   stream_chk #(
@@ -139,69 +233,82 @@ module walker_chk
   // ---------------------------------------------------------------- state
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(
-      {st_idle, st_wait_x, st_wait_y, st_verdict}
+      {st_idle, st_wait_x, st_wait_y, st_check, st_verdict, st_skip, st_summary}
   ));
 
   a_x_valid_only_waiting_x :
   assert property (@(posedge clk) disable iff (!rst_n) x_valid == st_wait_x);
 
-  a_verdict_valid_only_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid == st_verdict);
+  a_word_valid_only_verdict_or_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid == (st_verdict || st_summary));
 
+  a_summary_state_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> (is_summary == st_summary));
+
+  // STATUS ws: running, holding a verdict, holding a SUMMARY, else idle.
   a_ctl_state_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_state == (st_idle ? WS_IDLE : (st_verdict ? WS_VERDICT : WS_RUNNING)));
+      ctl_state == (st_verdict ? WS_VERDICT : (st_summary ? WS_SUMMARY :
+      ((st_wait_x || st_wait_y || st_check) ? WS_RUNNING : WS_IDLE))));
 
   a_start_only_in_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> st_idle);
 
-  a_idle_left_only_by_start :
-  assert property (@(posedge clk) disable iff (!rst_n) st_idle && !start |=> st_idle);
+  a_idle_left_by_start_or_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) st_idle && !start |=> st_idle || st_summary);
 
   a_start_leaves_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !st_idle);
 
-  // IDLE is reached only through a verdict taken by res_tx.
-  a_idle_only_after_verdict :
+  // The end of an experiment is a verdict (in a quiet RUN a skipped OK verdict, or the SUMMARY
+  // where the last OK verdict would be).
+  a_waiting_not_to_idle :
   assert property (@(posedge clk) disable iff (!rst_n) waiting |=> !st_idle);
 
-  a_verdict_taken_to_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) st_verdict && verdict_ready |=> st_idle);
+  a_check_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) st_check |=> st_verdict);
+
+  a_skip_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) st_skip |=> st_idle || st_summary);
+
+  a_verdict_taken_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_verdict && verdict_ready |=> st_idle || st_summary);
+
+  a_summary_taken_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_taken |=> st_idle && !busy);
 
   // ---------------------------------------------------------------- one verdict per experiment
   a_one_experiment_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !in_flight);
-
-  a_verdict_belongs_to_experiment :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> in_flight);
-
-  a_in_flight_until_verdict_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight == !st_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> in_exp);
 
   a_verdict_in_bounded_time :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_wait <= VERDICT_BOUND);
 
   a_verdict_word_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> (verdict_word.rtype == RTYPE_VERDICT) && (verdict_word.status <= ST_BUDGET));
+      verdict_valid |-> (verdict_word.rtype == RTYPE_VERDICT) &&
+      (verdict_word.status inside {ST_OK, ST_NO_MATCH, ST_ILLEGAL_Y, ST_TIMEOUT, ST_BUDGET,
+                                   ST_BANK_ERROR, ST_SUMMARY}));
 
   // steps counts exactly the symbols the target took, and so does the verdict.
   a_steps_count_taken_symbols :
-  assert property (@(posedge clk) disable iff (!rst_n) !st_idle |-> steps == x_count);
+  assert property (@(posedge clk) disable iff (!rst_n) in_exp |-> steps == x_count);
 
   a_verdict_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> verdict_word.steps == R_STEPS_W'(x_count));
+      verdict_shown |-> verdict_word.steps == R_STEPS_W'(x_count));
 
   // Symbols are applied only within the budget taken at the start.
   a_verdict_sum_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> verdict_word.weight_sum <= R_SUM_W'(exp_budget));
+      verdict_shown |-> verdict_word.weight_sum <= R_SUM_W'(exp_budget));
 
   // Every verdict but OK names the node where the experiment ended.
   a_verdict_node_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid && (verdict_word.status != ST_OK) |-> verdict_word.leaf < R_LEAF_W'(NODES));
+      non_ok_shown |-> verdict_word.leaf < R_LEAF_W'(NODES));
 
   a_steps_bound :
   assert property (@(posedge clk) disable iff (!rst_n) steps <= STEP_W'(NODES));
@@ -224,13 +331,13 @@ module walker_chk
 
   a_stray_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stray_event && (stray_count != 8'hFF) |=> stray_count == $past(
+      stray_event && (stray_count != STRAY_MAX) |=> stray_count == $past(
       stray_count
-  ) + 8'd1);
+  ) + 7'd1);
 
   a_stray_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stray_event || (stray_count == 8'hFF) |=> $stable(
+      !stray_event || (stray_count == STRAY_MAX) |=> $stable(
       stray_count
   ));
 
@@ -248,25 +355,86 @@ module walker_chk
 
   a_no_early_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      waiting && (step_age < TIMEOUT_CYC) && !resp_accept |=> waiting);
+      waiting && (step_age < TIMEOUT_CYC) && !resp_accept && !(first_cycle && !fault_none)
+      |=> waiting);
+
+  // ---------------------------------------------------------------- parity checks
+  // A parity fault in an entered node's copy, its weight or the alphabet ends the experiment
+  // in BANK_ERROR at that node at the end of the node's first cycle; without one, no verdict.
+  a_entry_read_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> rd_node == '0);
+
+  a_bank_error_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_cycle && fault_sure |=> st_verdict && (verdict_word.status == ST_BANK_ERROR) &&
+      (verdict_word.leaf == R_LEAF_W'(ent_node)));
+
+  a_no_bank_error_without_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) first_cycle && fault_none |=> !st_verdict);
+
+  // A CHECK cycle decides on the node read at entry: a header fault is BANK_ERROR there.
+  a_check_header_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_check && ent_hdr_bad |=> (verdict_word.status == ST_BANK_ERROR) &&
+      (verdict_word.leaf == R_LEAF_W'(ent_node)));
+
+  a_check_outcomes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_check |=> verdict_word.status inside {ST_NO_MATCH, ST_BUDGET, ST_BANK_ERROR});
+
+  a_check_error_needs_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_check && !ent_hdr_bad && !ent_weight_bad[ent_sym] && !weight_bad_now[ent_sym]
+      |=> verdict_word.status != ST_BANK_ERROR);
+
+  // bank_err strobes in the cycle whose edge registers BANK_ERROR, and only then.
+  a_bank_err_is_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_err |=> st_verdict && (verdict_word.status == ST_BANK_ERROR));
+
+  a_bank_error_has_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_shown && (verdict_word.status == ST_BANK_ERROR) && !$past(
+      st_verdict
+  ) |-> $past(
+      bank_err
+  ));
+
+  a_bank_err_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_err |=> !bank_err);
+
+  a_bank_err_evt_with_bank_err :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_err_evt |-> bank_err || $past(
+      bank_err
+  ));
+
+  a_bank_err_evt_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_err && !bank_err_evt |=> bank_err_evt);
 
   // ---------------------------------------------------------------- bank isolation and swap
   // The read port addresses the active pointer in IDLE and the latched bank otherwise; with the
   // swap held off during experiments both are always the active bank.
   a_rd_bank_is_active :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_bank == active_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) in_exp || st_idle |-> rd_bank == active_bank);
 
   a_exp_bank_is_active :
-  assert property (@(posedge clk) disable iff (!rst_n) !st_idle |-> exp_bank == active_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) in_exp |-> exp_bank == active_bank);
 
   a_exp_bank_constant :
-  assert property (@(posedge clk) disable iff (!rst_n) !st_idle |=> st_idle || $stable(exp_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) in_exp |=> !in_exp || $stable(exp_bank));
 
   a_no_start_while_swap_pending :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !swap_pending);
 
-  a_walker_idle_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) walker_idle == (st_idle && !start));
+  // No experiment starts on a bank that is not validated.
+  a_start_needs_validated :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> active_validated);
+
+  a_walker_idle_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) st_idle && !start |-> walker_idle);
+
+  a_walker_not_idle_in_experiment :
+  assert property (@(posedge clk) disable iff (!rst_n) in_exp || start |-> !walker_idle);
 
   // $past(rst_n): a one-cycle reset may move the pointer back to bank A behind a running walker.
   a_pointer_moves_only_when_idle :
@@ -277,6 +445,53 @@ module walker_chk
   ) |-> $past(
       walker_idle
   ));
+
+  // ---------------------------------------------------------------- fail
+  // Rises with a verdict other than OK, falls only at fail_clr (not at the edge of such a
+  // verdict); a non-OK verdict is always shown, so its first cycle sees fail high.
+  a_fail_port :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_fail == fail);
+
+  a_fail_falls_only_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fail && !fail_clr |=> fail);
+
+  a_fail_rises_with_non_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      fail
+  ) && fail |-> non_ok_shown && !$past(
+      st_verdict
+  ));
+
+  a_non_ok_sets_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) non_ok_shown && !$past(st_verdict) |-> fail);
+
+  a_fail_reset :
+  assert property (@(posedge clk) !rst_n |=> !fail);
+
+  // ---------------------------------------------------------------- quiet RUN and SUMMARY
+  a_quiet_no_ok_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && run_is_quiet && verdict_shown |-> verdict_word.status != ST_OK);
+
+  a_summary_only_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid && is_summary |-> run_is_quiet);
+
+  a_one_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_summary && !st_summary_prev |-> summaries == 0);
+
+  // The RUN ends (busy falls) after exactly one SUMMARY if quiet, none otherwise.
+  a_run_end_summary_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      busy
+  ) && !busy |-> summaries == (run_is_quiet ? 1 : 0));
+
+  a_word_within_run :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> busy);
 
   // ---------------------------------------------------------------- RUN bookkeeping
   // cmd_rx sends run_start only while busy is low.
@@ -289,11 +504,9 @@ module walker_chk
   a_ctl_busy_is_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_busy == busy);
 
-  a_run_start_sets_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start && (run_count != '0) |=> busy);
-
   a_run_start_loads_repeats :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start |=> repeats_left == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_start && active_validated && !swap_pending |=> repeats_left == ($past(
       run_count
   ) - RUN_W'($past(
       start
@@ -308,16 +521,41 @@ module walker_chk
   a_abort_clears_repeats :
   assert property (@(posedge clk) disable iff (!rst_n) abort && !run_start |=> repeats_left == '0);
 
+  // Repeats change only by a start, a RUN, ABORT, or their cancellation on a bank that is not
+  // validated.
   a_repeats_held :
   assert property (@(posedge clk) disable iff (!rst_n) !start && !run_start && !abort |=> $stable(
       repeats_left
-  ));
+  ) || ((repeats_left == '0) && !$past(
+      active_validated
+  )));
+
+  // ---------------------------------------------------------------- coverage
+  c_bank_error_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) first_cycle && fault_sure);
+  c_bank_error_x_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) first_cycle && fault_sure && x_ready);
+  c_check_bank_error :
+  cover property (@(posedge clk) disable iff (!rst_n) st_check && ent_hdr_bad);
+  c_quiet_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) st_skip);
+  c_summary :
+  cover property (@(posedge clk) disable iff (!rst_n) summary_taken);
+  c_fail_clr_against_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_clr && bank_err);
+  c_fail_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_clr && fail);
+  c_abort_at_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort && st_idle && (repeats_left != '0) && !swap_pending && active_validated);
 endmodule
 
 bind walker walker_chk #(
     .X_W(X_W),
+    .Y_W(Y_W),
     .NODES(NODES),
     .W_W(W_W),
+    .LABEL_W(LABEL_W),
     .RUN_W(RUN_W),
     .TIMEOUT_CYC(TIMEOUT_CYC)
 ) u_walker_chk (
@@ -329,25 +567,47 @@ bind walker walker_chk #(
     .y_valid(y_valid),
     .y_ready(y_ready),
     .busy(busy),
+    .fail(fail),
     .run_start(ctl.run_start),
     .run_count(ctl.run_count),
+    .run_quiet(ctl.run_quiet),
     .abort(ctl.run_abort),
+    .fail_clr(ctl.fail_clr),
     .budget(ctl.budget),
     .ctl_busy(ctl.busy),
     .ctl_state(ctl.state),
     .repeats_left(ctl.repeats_left),
     .stray_count(ctl.stray_count),
+    .ctl_fail(ctl.fail),
+    .bank_err_evt(ctl.bank_err_evt),
     .rd_bank(bank.rd_bank),
+    .rd_node(bank.rd_node),
+    .rd_used(bank.rd_used),
+    .rd_sym(bank.rd_sym),
+    .rd_sync(bank.rd_sync),
+    .rd_hdr_par(bank.rd_hdr_par),
+    .rd_kind(bank.rd_kind),
+    .rd_value(bank.rd_value),
+    .rd_br_par(bank.rd_br_par),
+    .rd_weight(bank.rd_weight),
+    .rd_weight_par(bank.rd_weight_par),
+    .rd_yalpha(bank.rd_yalpha),
+    .rd_yalpha_par(bank.rd_yalpha_par),
     .active_bank(bank.active_bank),
+    .active_validated(bank.active_validated),
     .swap_pending(bank.swap_pending),
     .walker_idle(bank.walker_idle),
+    .bank_err(bank.bank_err),
     .verdict_valid(verdict.valid),
     .verdict_ready(verdict.ready),
     .verdict_data(verdict.data),
     .st_idle(state == S_IDLE),
     .st_wait_x(state == S_WAIT_X),
     .st_wait_y(state == S_WAIT_Y),
+    .st_check(state == S_CHECK),
     .st_verdict(state == S_VERDICT),
+    .st_skip(state == S_SKIP),
+    .st_summary(state == S_SUMMARY),
     .exp_bank(exp_bank),
     .steps(steps),
     .timer(timer),

@@ -5,4 +5,6 @@ rtl/word_stream_if.sv
 rtl/walker.sv
 tb/chk/stream_chk.sv
 tb/chk/walker_chk.sv
+tb/common/tb_unit_pkg.sv
+tb/common/tb_clk_rst_if.sv
 tb/unit/walker/tb_walker.sv

@@ -1,9 +1,11 @@
-// tb_walker: unit bench of the walker. A tree_bank model holds two trees, a table-driven Mealy
-// target answers on x/y with planned stalls and latencies, a cmd_rx-side driver sends RUN, ABORT,
-// budget and swaps, a sink takes verdicts with random ready. A reference walker written from
-// doc/spec.rst ("walker", "Timeout", "Timing") predicts every verdict and every cycle of it.
+// tb_walker: unit bench of the walker. A tree_bank model holds two trees with parity bits and
+// validated flags, a table-driven Mealy target answers on x/y with planned stalls and latencies,
+// a cmd_rx-side driver sends RUN (quiet or not), ABORT, CLEAR_FAIL, budget and swaps, a sink takes
+// words with random ready. A reference walker written from doc/spec.rst ("walker", "Timeout",
+// "Timing") predicts every verdict and SUMMARY and every cycle of it.
 module tb_walker;
   import twig_seq_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int X_W = 2;
   localparam int Y_W = 2;
@@ -20,10 +22,14 @@ module tb_walker;
   localparam int WMAX = 2 ** W_W - 1;
   localparam int BUDGET_MAX = 2 ** SUM_W - 1;
   localparam int MSTATES = 6;
-  localparam int STRAY_MAX = 255;
+  localparam int STRAY_MAX = 127;
   // Every experiment reaches its verdict within this many cycles (doc/spec.rst, "Invariants").
   localparam int VERDICT_BOUND = NODES * (TIMEOUT_CYC + 2);
-  localparam int WATCHDOG_CYC = 5_000_000;
+  // A SUMMARY that does not follow a skipped OK verdict is valid within this many cycles of the
+  // point where the RUN ends (the specification fixes only that it is the RUN's last word).
+  localparam int SUMMARY_WINDOW = 3;
+
+  tb_clk_rst_if #(.WATCHDOG_CYC(5_000_000)) cr ();
 
   logic clk;
   logic rst_n;
@@ -34,6 +40,10 @@ module tb_walker;
   logic y_ready;
   logic [Y_W-1:0] y_data;
   logic busy;
+  logic fail_out;
+
+  assign clk   = cr.clk;
+  assign rst_n = cr.rst_n;
 
   ctl_walk_if #(
       .NODES(NODES),
@@ -69,29 +79,43 @@ module tb_walker;
       .y_ready(y_ready),
       .y_data(y_data),
       .busy(busy),
+      .fail(fail_out),
       .ctl(cw.walker),
       .bank(wb.walker),
       .verdict(vs.src)
   );
 
   // ================================================================ tree_bank model
+  // Stored bits of both banks. A parity bit is the XOR of its item as written; *_flip marks an
+  // item whose stored bits no longer match it (a single-bit upset), so its parity check fails.
   int b_used[2][NODES];
   int b_sym[2][NODES];
   int b_sync[2][NODES];
+  bit b_hflip[2][NODES];
   int b_kind[2][NODES][NRESP];
   int b_value[2][NODES][NRESP];
+  bit b_bflip[2][NODES][NRESP];
   int b_weight[2][NSYM];
+  bit b_wflip[2][NSYM];
   int b_yalpha[2];
+  bit b_aflip[2];
+  bit b_valid[2];  // validated flags
   logic active_q;  // the active pointer
   logic swap_req;  // held by the cmd_rx-side driver until the flip
   int swap_count;
   int swap_cycle;  // cycle of the last flip edge
+  int bank_err_count;
 
-  // Unused nodes read as noise that changes every cycle: nothing may depend on them.
-  logic [X_W-1:0] noise_sym;
-  logic noise_sync;
+  // Branch slots of unused nodes are not reset: noise that changes every cycle.
   logic [NRESP-1:0][1:0] noise_kind;
   logic [NRESP-1:0][VAL_W-1:0] noise_value;
+  logic [NRESP-1:0] noise_par;
+
+  function automatic logic par_of(input int value, input int width);
+    logic result = 1'b0;
+    for (int i = 0; i < width; i++) result ^= 1'((value >> i) & 1);
+    return result;
+  endfunction
 
   always_comb begin
     int bank;
@@ -99,25 +123,43 @@ module tb_walker;
     bank = int'(wb.rd_bank);
     node = int'(wb.rd_node);
     wb.rd_used = 1'(b_used[bank][node]);
-    for (int s = 0; s < NSYM; s++) wb.rd_weight[s] = W_W'(b_weight[bank][s]);
-    wb.rd_yalpha = NRESP'(b_yalpha[bank]);
-    if (b_used[bank][node] != 0) begin
-      wb.rd_sym  = X_W'(b_sym[bank][node]);
-      wb.rd_sync = 1'(b_sync[bank][node]);
-      for (int r = 0; r < NRESP; r++) begin
+    wb.rd_sym = X_W'(b_sym[bank][node]);
+    wb.rd_sync = 1'(b_sync[bank][node]);
+    wb.rd_hdr_par = par_of((b_used[bank][node] << (X_W + 1)) | (b_sync[bank][node] << X_W) |
+                           b_sym[bank][node], X_W + 2) ^ b_hflip[bank][node];
+    for (int r = 0; r < NRESP; r++) begin
+      if (b_used[bank][node] != 0) begin
         wb.rd_kind[r] = 2'(b_kind[bank][node][r]);
-        wb.rd_value[r] = (b_kind[bank][node][r] == int'(KIND_NONE)) ? noise_value[r] :
-            VAL_W'(b_value[bank][node][r]);
+        wb.rd_value[r] = VAL_W'(b_value[bank][node][r]);
+        wb.rd_br_par[r] = par_of((b_kind[bank][node][r] << VAL_W) | b_value[bank][node][r],
+                                 VAL_W + 2) ^ b_bflip[bank][node][r];
+      end else begin
+        wb.rd_kind[r]   = noise_kind[r];
+        wb.rd_value[r]  = noise_value[r];
+        wb.rd_br_par[r] = noise_par[r];
       end
-    end else begin
-      wb.rd_sym   = noise_sym;
-      wb.rd_sync  = noise_sync;
-      wb.rd_kind  = noise_kind;
-      wb.rd_value = noise_value;
     end
+    for (int s = 0; s < NSYM; s++) begin
+      wb.rd_weight[s] = W_W'(b_weight[bank][s]);
+      wb.rd_weight_par[s] = par_of(b_weight[bank][s], W_W) ^ b_wflip[bank][s];
+    end
+    wb.rd_yalpha = NRESP'(b_yalpha[bank]);
+    wb.rd_yalpha_par = par_of(b_yalpha[bank], NRESP) ^ b_aflip[bank];
   end
-  assign wb.active_bank  = active_q;
+  assign wb.active_bank = active_q;
   assign wb.swap_pending = swap_req;
+  assign wb.active_validated = b_valid[active_q];
+
+  // Parity faults as the walker checks them.
+  function automatic bit hdr_bad(input int bk, input int node);
+    return b_hflip[bk][node];
+  endfunction
+
+  function automatic bit entry_bad(input int bk, input int node);
+    bit bad = b_hflip[bk][node] || b_wflip[bk][b_sym[bk][node]] || b_aflip[bk];
+    for (int r = 0; r < NRESP; r++) bad |= b_bflip[bk][node][r];
+    return bad;
+  endfunction
 
   // ================================================================ target: Mealy machine + plans
   // One plan per presented symbol, in order: x_ready low for sx cycles of x_valid, then the
@@ -133,6 +175,7 @@ module tb_walker;
   } plan_t;
 
   plan_t plans[int];
+  bit be_plan[int];  // plans of steps that end in BANK_ERROR in their first cycle
   bit plan_random;  // missing plans are drawn at random (else: always-ready, latency 1)
   int pr_stall_pct;  // random plans: share of steps with an x stall
   int pr_max_stall;
@@ -195,6 +238,13 @@ module tb_walker;
   logic [31:0] ex_word;
   bit ex_fast;  // every step always-ready with latency 1
   int ex_status;
+  int ex_leaf;
+  bit ex_check;  // the verdict follows a CHECK cycle (a node decided on, not entered)
+  bit ex_be_last;  // the last presented step ends in BANK_ERROR in its node's first cycle
+  bit ex_be_taken;  // ... and its x was taken in that cycle
+  // Parity checks of nodes at step positions below this one were made before an upset that the
+  // prediction now includes (0: every check sees the bank as it is).
+  int be_from_step = 0;
 
   // One experiment on bank bk from node 0, with the budget and target state at its start,
   // consuming plans from idx on. Returns the next plan index.
@@ -205,13 +255,22 @@ module tb_walker;
     int steps = 0;
     int status = -1;
     int leaf = 0;
-    ex_nx   = 0;
+    ex_nx = 0;
     ex_fast = 1'b1;
-    // The walker does not rely on VALIDATE: an unused root ends the experiment with NO_MATCH
-    // at node 0, before any symbol or budget check (an unused node's entry has no meaning).
+    ex_check = 1'b0;
+    ex_be_last = 1'b0;
+    ex_be_taken = 1'b0;
+    // The root is decided on in the start cycle: unused or over budget, it is not entered and
+    // one CHECK cycle looks at its header (and for BUDGET the weight compared).
     if (b_used[bk][0] == 0) begin
-      status = int'(ST_NO_MATCH);
-      leaf   = 0;
+      ex_check = 1'b1;
+      status = (hdr_bad(bk, 0) && be_from_step == 0) ? int'(ST_BANK_ERROR) : int'(ST_NO_MATCH);
+      leaf = 0;
+    end else if (b_weight[bk][b_sym[bk][0]] > budget) begin
+      ex_check = 1'b1;
+      status = ((hdr_bad(bk, 0) || b_wflip[bk][b_sym[bk][0]]) && be_from_step == 0) ?
+          int'(ST_BANK_ERROR) : int'(ST_BUDGET);
+      leaf = 0;
     end
     while (status < 0) begin
       int sym;
@@ -219,18 +278,29 @@ module tb_walker;
       int resp;
       int br;
       plan_t plan;
+      // Entered node: its x is presented; the first cycle checks its copy, weight, alphabet.
       sym = b_sym[bk][node];
       weight = b_weight[bk][sym];
-      if (sum + weight > budget) begin
-        status = int'(ST_BUDGET);
-        leaf   = node;
-        break;
-      end
       plan = get_plan(idx);
-      idx++;
       ex_x[ex_nx] = sym;
       ex_nx++;
       if (plan.sx != 0 || plan.lat != 1 || plan.mute) ex_fast = 1'b0;
+      if (entry_bad(bk, node) && ex_nx - 1 >= be_from_step) begin
+        be_plan[idx] = 1'b1;
+        idx++;
+        ex_be_last = 1'b1;
+        if (plan.sx == 0) begin  // taken in that cycle: applied, its response is stray
+          ex_be_taken = 1'b1;
+          sum += weight;
+          steps++;
+          resp   = (plan.yforce >= 0) ? plan.yforce : m_out[mstate][sym];
+          mstate = m_next[mstate][sym];
+        end
+        status = int'(ST_BANK_ERROR);
+        leaf   = node;
+        break;
+      end
+      idx++;
       if (plan.sx >= TIMEOUT_CYC) begin
         status = int'(ST_TIMEOUT);
         leaf   = node;
@@ -254,11 +324,21 @@ module tb_walker;
       case (b_kind[bk][node][br])
         int'(KIND_CHILD): begin
           int child = b_value[bk][node][br];
-          // A child at or above NODES, unused, or not above the current node: NO_MATCH here,
-          // before the child's budget check, so node indices rise along every path.
-          if (child >= NODES || b_used[bk][child] == 0 || child <= node) begin
+          if (child >= NODES || child <= node) begin
+            // Not above the current node: NO_MATCH here at once, no child header decides it.
             status = int'(ST_NO_MATCH);
             leaf   = node;
+          end else if (b_used[bk][child] == 0) begin
+            // Unused child: CHECK on its header; a fault names the child.
+            bit bad = hdr_bad(bk, child) && ex_nx >= be_from_step;
+            ex_check = 1'b1;
+            status   = bad ? int'(ST_BANK_ERROR) : int'(ST_NO_MATCH);
+            leaf     = bad ? child : node;
+          end else if (sum + b_weight[bk][b_sym[bk][child]] > budget) begin
+            ex_check = 1'b1;
+            status = ((hdr_bad(bk, child) || b_wflip[bk][b_sym[bk][child]]) &&
+                      ex_nx >= be_from_step) ? int'(ST_BANK_ERROR) : int'(ST_BUDGET);
+            leaf = child;
           end else node = child;
         end
         int'(KIND_LEAF): begin
@@ -272,6 +352,7 @@ module tb_walker;
       endcase
     end
     ex_status = status;
+    ex_leaf   = leaf;
     ex_steps  = steps;
     ex_word   = make_verdict(3'(status), 8'(leaf), 13'(sum), 6'(steps));
     return idx;
@@ -280,11 +361,14 @@ module tb_walker;
   // ================================================================ clock, monitor, target
   typedef enum int {
     MS_IDLE,   // no RUN
-    MS_GAP,    // between two experiments of a RUN
+    MS_GAP,    // between two experiments of a RUN (the cycle a repeat may start)
     MS_FIRST,  // this cycle must show the expected event (x of the next step, or the verdict)
     MS_XW,     // x valid, not yet taken
     MS_YW,     // x taken, waiting for the response
-    MS_VRD     // verdict valid, not yet taken
+    MS_CHECK,  // CHECK cycle on a node decided on but not entered
+    MS_VRD,    // verdict valid, not yet taken
+    MS_SUMW,   // the RUN has ended: its SUMMARY is due
+    MS_SUM     // SUMMARY valid, not yet taken
   } mon_state_t;
 
   localparam bit EV_X = 1'b0;
@@ -295,32 +379,50 @@ module tb_walker;
   int step_index;  // step of the current experiment
   int wait_count;  // the specification's timeout count t
   int rep;  // experiments of the RUN not yet started
+  bit quiet;  // the current RUN is quiet
   bit busy_exp;
+  int busy_dc_until;  // busy is not compared up to this cycle (a RUN ended by a flag)
   int start_cycle;
   int verdict_first_cycle;
   bit verdict_seen;
   logic [31:0] held_verdict;
+  logic [31:0] held_summary;
   int ref_idx;  // next plan index of the reference
   int tgt_idx;  // next plan index of the target
   int cycle;
-  int fail_count;
   int exp_started;
   int verdicts;
-  int status_seen[6];
-  int worst_fast_excess;  // verdict cycle - start - 2L over always-ready experiments
+  int summaries;
+  int status_seen[8];
+  int worst_excess[3];  // verdict cycle - start - 2 * steps: entered / CHECK / first-cycle error
   int fast_count;
   int max_steps_seen;
   int stray_exp;
   int y_total;
   int y_resp_count;
-  int stray_by_kind[6];  // idle, gap, x wait, x-take cycle, verdict, after reset
+  int stray_by_kind[8];  // idle, gap, x wait, x-take cycle, verdict, CHECK, SUMMARY, after error
   int quiet_cycles;
   int reset_count;
-  int verdict_bank[$];  // bank of each verdict, for the swap tests
+  int verdict_bank[$];  // bank of each experiment, for the swap tests
   int run_first_exp;  // experiments and verdicts before the current RUN
   int run_first_verdict;
   bit dir_jitter;  // directed response plans get random x stalls and latencies
   int flips_in_experiment;
+  // Quiet RUN bookkeeping, and the SUMMARY it is due.
+  int run_completed;
+  int run_non_ok;
+  int run_first_status;
+  int run_first_leaf;
+  int sum_wait;
+  int worst_sum_wait;
+  int run_words;  // words the current RUN has offered and had taken
+  // fail and the bank-error strobes.
+  bit fail_exp;
+  bit evt_pending;
+  int evt_deadline;
+  int fail_rise_count;
+  int fail_clr_lost_count;  // fail_clr strobes at the edge of a non-OK verdict
+  int gap_cycles[$];  // cycles from a verdict taken to the next repeat's first x
 
   // Target state (the drv_* registers are what the DUT sees in the next cycle).
   bit tg_active;
@@ -330,7 +432,7 @@ module tb_walker;
   int tg_win_hi;
   int tg_resp_cycle;
   int tg_resp_y;
-  int tg_resp_kind;  // 1 in-time response, 2 late response
+  int tg_resp_kind;  // 1 in-time response, 2 late or stray response
   int tg_stray_cycle;
   int tg_stray_y;
   logic drv_y_valid;
@@ -343,6 +445,8 @@ module tb_walker;
   int p_idle_ready;
   int p_vready;
   int vready_mode;  // 0 random, 1 forced low, 2 forced high
+  int last_taken_cycle;
+  bit trace;  // +trace: one line per cycle
 
   assign y_valid = drv_y_valid;
   assign y_data  = drv_y_data;
@@ -354,14 +458,22 @@ module tb_walker;
   endfunction
 
   function automatic void fail(input string msg);
-    $error("[cycle %0d] %s", cycle, msg);
-    fail_count++;
-    if (fail_count >= 10) $fatal(1, "too many failures");
+    error($sformatf("[walker cycle %0d] %s", cycle, msg));
   endfunction
 
   function automatic string vstr(input logic [31:0] word);
     verdict_word_t verdict;
+    summary_word_t summary;
     verdict = word;
+    summary = word;
+    if (verdict.status == ST_SUMMARY)
+      return $sformatf(
+          "{SUMMARY completed %0d non_ok %0d fstat %0d fleaf %0d}",
+          summary.completed,
+          summary.non_ok,
+          summary.first_status,
+          summary.first_leaf
+      );
     return $sformatf(
         "{status %0d leaf %0d sum %0d steps %0d}",
         verdict.status,
@@ -371,16 +483,46 @@ module tb_walker;
     );
   endfunction
 
+  function automatic logic [31:0] summary_due();
+    return
+        make_summary(8'(run_completed), 8'(run_non_ok), 3'(run_first_status), 8'(run_first_leaf));
+  endfunction
+
+  // What the current experiment started from, for a new prediction after an upset.
+  int st_bank;
+  int st_budget;
+  int st_mstate;
+  int st_idx;
+
   function automatic void start_experiment();
-    ref_idx = ref_predict(int'(active_q), int'(cw.budget), tgt_state, ref_idx);
+    st_bank = int'(active_q);
+    st_budget = int'(cw.budget);
+    st_mstate = tgt_state;
+    st_idx = ref_idx;
+    ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
     start_cycle = cycle;
+    if (last_taken_cycle > 0) gap_cycles.push_back(cycle + 1 - last_taken_cycle);
     rep--;
     step_index = 0;
-    ev = (ex_nx > 0) ? EV_X : EV_V;
-    ms = MS_FIRST;
+    if (ex_nx == 0) ms = MS_CHECK;
+    else begin
+      ev = EV_X;
+      ms = MS_FIRST;
+    end
     verdict_seen = 1'b0;
     exp_started++;
     flips_in_experiment = swap_count;
+  endfunction
+
+  // The RUN has ended: a quiet RUN owes its SUMMARY, any other RUN is over.
+  function automatic void end_run();
+    if (quiet) begin
+      ms = MS_SUMW;
+      sum_wait = 0;
+    end else begin
+      ms = MS_IDLE;
+      busy_exp = 1'b0;
+    end
   endfunction
 
   function automatic void step_x();
@@ -396,39 +538,116 @@ module tb_walker;
     end else ms = MS_XW;
   endfunction
 
+  function automatic void verdict_taken();
+    verdicts++;
+    run_words++;
+    verdict_bank.push_back(int'(active_q));
+    last_taken_cycle = cycle;
+    if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
+    if (rep > 0) begin
+      ms = MS_GAP;
+      boundary_hook();
+    end else end_run();
+  endfunction
+
   function automatic void step_verdict();
     if (!verdict_seen) begin
-      int excess;
       verdict_seen = 1'b1;
       verdict_first_cycle = cycle;
       held_verdict = vs.data;
       if (vs.data !== ex_word)
         fail($sformatf(
              "verdict %s (%h), expected %s (%h)", vstr(vs.data), vs.data, vstr(ex_word), ex_word));
-      status_seen[ex_status]++;
-      if (ex_steps > max_steps_seen) max_steps_seen = ex_steps;
-      excess = cycle - start_cycle - 2 * ex_steps;
-      if (ex_fast) begin
-        fast_count++;
-        if (excess > worst_fast_excess) worst_fast_excess = excess;
-        if (excess != 1)
-          fail($sformatf(
-               "always-ready experiment of %0d steps: verdict %0d cycles after start",
-               ex_steps,
-               cycle - start_cycle
-               ));
-      end
     end else if (vs.data !== held_verdict) fail("verdict data changed while not taken");
-    if (vs.ready) begin
+    if (vs.ready) verdict_taken();
+    else ms = MS_VRD;
+  endfunction
+
+  // The cycle in which the verdict is made visible (or, in a quiet RUN, would be for OK).
+  function automatic void verdict_cycle(input int rep_before_abort);
+    int excess;
+    int kind;
+    status_seen[ex_status]++;
+    if (ex_steps > max_steps_seen) max_steps_seen = ex_steps;
+    run_completed++;
+    if (ex_status != int'(ST_OK)) begin
+      if (run_non_ok == 0) begin
+        run_first_status = ex_status;
+        run_first_leaf   = ex_leaf;
+      end
+      run_non_ok++;
+    end
+    // Cycles from the start to the verdict: 2 per step plus one (entered node), two (CHECK),
+    // or, for a BANK_ERROR in a node's first cycle, two or none as its x was taken or not.
+    excess = cycle - start_cycle - 2 * ex_steps;
+    kind   = ex_check ? 1 : (ex_be_last ? 2 : 0);
+    if (ex_fast) begin
+      int want = ex_check ? 2 : (ex_be_last ? (ex_be_taken ? 0 : 2) : 1);
+      fast_count++;
+      if (excess > worst_excess[kind]) worst_excess[kind] = excess;
+      if (excess != want)
+        fail($sformatf(
+             "always-ready experiment of %0d steps, status %0d: verdict %0d cycles after start, expected %0d",
+             ex_steps,
+             ex_status,
+             cycle - start_cycle,
+             2 * ex_steps + want
+             ));
+    end
+    if (quiet && ex_status == int'(ST_OK)) begin
+      // Not offered. The last one: the SUMMARY is offered in this very cycle.
       verdicts++;
       verdict_bank.push_back(int'(active_q));
+      last_taken_cycle = cycle;
       if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
-      if (rep > 0) ms = MS_GAP;
-      else begin
-        ms = MS_IDLE;
-        busy_exp = 1'b0;
+      if (rep_before_abort == 0) begin
+        if (!vs.valid) fail("quiet RUN: SUMMARY not offered in the cycle its OK verdict would be");
+        ms = MS_SUMW;
+        sum_wait = 0;
+        summary_cycle();
+      end else begin
+        if (vs.valid)
+          fail($sformatf("quiet RUN: word %s offered for an OK verdict", vstr(vs.data)));
+        ms = MS_GAP;
+        boundary_hook();
       end
-    end else ms = MS_VRD;
+    end else begin
+      if (!vs.valid || x_valid) fail("verdict expected in this cycle (x_valid low)");
+      else step_verdict();
+    end
+  endfunction
+
+  function automatic void summary_cycle();
+    if (ms == MS_SUMW) begin
+      if (x_valid) fail("x_valid while the SUMMARY is due");
+      if (!vs.valid) begin
+        sum_wait++;
+        if (sum_wait > SUMMARY_WINDOW)
+          fatal_error($sformatf("no SUMMARY within %0d cycles of the RUN's end", SUMMARY_WINDOW));
+        return;
+      end
+      if (sum_wait > worst_sum_wait) worst_sum_wait = sum_wait;
+      held_summary = vs.data;
+      if (vs.data !== summary_due())
+        fail($sformatf(
+             "SUMMARY %s (%h), expected %s (%h)",
+             vstr(
+                 vs.data
+             ),
+             vs.data,
+             vstr(
+                 summary_due()
+             ),
+             summary_due()
+             ));
+    end else if (!vs.valid || vs.data !== held_summary)
+      fail("SUMMARY fell or changed before taken");
+    if (vs.ready) begin
+      summaries++;
+      run_words++;
+      ms = MS_IDLE;
+      busy_exp = 1'b0;
+    end else ms = MS_SUM;
   endfunction
 
   // Checks of one cycle and the reference state for the next, from the values before the edge.
@@ -436,33 +655,77 @@ module tb_walker;
     bit resp_now;
     bit stray_now;
     bit in_exp;
-    resp_now = drv_y_valid && (drv_y_kind == 1);
+    bit gap_cancel;
+    bit made;
+    int rep_before_abort;
+    resp_now  = drv_y_valid && (drv_y_kind == 1);
     stray_now = drv_y_valid && (drv_y_kind != 1);
-    in_exp = (ms == MS_FIRST) || (ms == MS_XW) || (ms == MS_YW) || (ms == MS_VRD);
+    tb_unit_pkg::check_count++;
+    if (trace)
+      $display(
+          "[%0d] ms %s ev %0d rep %0d q %0d | x %b/%b %0d y %b %0d | w %b/%b %h | rl %0d st %0d busy %b val %b abort %b be %b fail %b",
+          cycle,
+          ms.name(),
+          ev,
+          rep,
+          quiet,
+          x_valid,
+          x_ready,
+          x_data,
+          drv_y_valid,
+          drv_y_kind,
+          vs.valid,
+          vs.ready,
+          vs.data,
+          cw.repeats_left,
+          cw.state,
+          busy,
+          wb.active_validated,
+          cw.run_abort,
+          wb.bank_err,
+          cw.fail
+      );
+    in_exp = (ms == MS_FIRST) || (ms == MS_XW) || (ms == MS_YW) || (ms == MS_CHECK) ||
+        (ms == MS_VRD);
+    // A boundary with repeats left and the active bank not validated: the RUN ends here (the
+    // walker may already have ended it at the edge that took the verdict).
+    gap_cancel = (ms == MS_GAP) && (rep > 0) && !wb.active_validated;
+    if (gap_cancel) busy_dc_until = cycle;
 
     // Levels that hold in every cycle.
     if (y_ready !== 1'b1) fail("y_ready low out of reset");
-    if ($isunknown({x_valid, vs.valid, busy, cw.busy, wb.walker_idle}))
+    if ($isunknown(
+            {x_valid, vs.valid, busy, cw.busy, wb.walker_idle, cw.fail, fail_out, wb.bank_err}
+        ))
       fail("control output unknown");
     if (wb.rd_bank !== active_q)
       fail($sformatf("rd_bank %b differs from the active bank %b", wb.rd_bank, active_q));
-    if (busy !== busy_exp || cw.busy !== busy_exp)
+    if (cycle > busy_dc_until && (busy !== busy_exp || cw.busy !== busy_exp))
       fail($sformatf("busy %b / ctl.busy %b, expected %b", busy, cw.busy, busy_exp));
+    if (cw.fail !== fail_exp || fail_out !== fail_exp)
+      fail($sformatf("fail %b / ctl.fail %b, expected %b", fail_out, cw.fail, fail_exp));
     if (in_exp && wb.walker_idle) fail("walker_idle high during an experiment");
     if (ms == MS_IDLE && !cw.run_start && !wb.walker_idle) fail("walker_idle low while idle");
-    if (ms == MS_GAP && swap_req && !wb.walker_idle)
+    if (ms == MS_GAP && swap_req && rep > 0 && wb.active_validated && !cw.run_abort &&
+        !wb.walker_idle)
       fail("walker_idle low at an experiment boundary with a swap pending");
-    if (in_exp || ms == MS_GAP) begin
+    if (in_exp || (ms == MS_GAP && !gap_cancel)) begin
       if (int'(cw.repeats_left) != rep)
         fail($sformatf("repeats_left %0d, expected %0d", cw.repeats_left, rep));
-    end else if (cw.repeats_left != 0)
-      fail($sformatf("repeats_left %0d while idle", cw.repeats_left));
+    end else if (ms != MS_GAP && cw.repeats_left != 0)
+      fail($sformatf("repeats_left %0d while no repeat is left", cw.repeats_left));
     if (ms == MS_IDLE && cw.state != WS_IDLE) fail($sformatf("ctl.state %0d idle", cw.state));
-    if ((ms == MS_XW || ms == MS_YW || (ms == MS_FIRST && ev == EV_X)) && cw.state != WS_RUNNING)
+    if ((ms == MS_XW || ms == MS_YW || ms == MS_CHECK || (ms == MS_FIRST && ev == EV_X)) &&
+        cw.state != WS_RUNNING)
       fail($sformatf("ctl.state %0d while running", cw.state));
-    if ((ms == MS_VRD || (ms == MS_FIRST && ev == EV_V)) && cw.state != WS_VERDICT)
+    if ((ms == MS_VRD || (ms == MS_FIRST && ev == EV_V && !(quiet && ex_status == int'(ST_OK))))
+        && cw.state != WS_VERDICT)
       fail($sformatf("ctl.state %0d while holding a verdict", cw.state));
-    if (x_valid && vs.valid) fail("x_valid and verdict valid together");
+    if ((ms == MS_SUM || (ms == MS_SUMW && vs.valid) || (ms == MS_FIRST && ev == EV_V && quiet &&
+                                                           ex_status == int'(ST_OK) && vs.valid))
+        && cw.state != WS_SUMMARY)
+      fail($sformatf("ctl.state %0d while holding a SUMMARY", cw.state));
+    if (x_valid && vs.valid) fail("x_valid and a word valid together");
     if (resp_now && ms != MS_YW) fail("bench: in-time response outside the wait for it");
 
     // Stray responses and their count.
@@ -475,7 +738,9 @@ module tb_walker;
         MS_GAP: stray_by_kind[1]++;
         MS_XW: stray_by_kind[(x_ready)?3 : 2]++;
         MS_FIRST: stray_by_kind[(ev==EV_V)?4 : ((x_ready)?3 : 2)]++;
-        MS_VRD: stray_by_kind[4]++;
+        MS_VRD: stray_by_kind[(ex_status==int'(ST_BANK_ERROR))?7 : 4]++;
+        MS_CHECK: stray_by_kind[5]++;
+        MS_SUMW, MS_SUM: stray_by_kind[6]++;
         default: fail("bench: stray response injected while the walker waits for one");
       endcase
     end
@@ -484,37 +749,46 @@ module tb_walker;
       fail($sformatf("stray_count %0d, expected %0d", cw.stray_count, stray_exp));
 
     if (in_exp && ms != MS_VRD && cycle - start_cycle > VERDICT_BOUND)
-      $fatal(1, "no verdict %0d cycles after the start", cycle - start_cycle);
+      fatal_error($sformatf("no verdict %0d cycles after the start", cycle - start_cycle));
 
-    // ABORT cancels the repeats not yet started. At a boundary where a pending swap keeps
-    // the next experiment from starting, it ends the RUN there.
+    // ABORT cancels the repeats not yet started.
+    rep_before_abort = rep;
     if (cw.run_abort && in_exp) rep = 0;
-    if (cw.run_abort && ms == MS_GAP) begin
-      if (!swap_req) fail("bench: abort in the cycle a repeat may start");
-      rep = 0;
-    end
 
     case (ms)
       MS_IDLE: begin
-        if (x_valid || vs.valid) fail("x_valid or verdict valid while idle");
+        if (x_valid || vs.valid) fail("x_valid or a word valid while idle");
         if (cw.run_start) begin
-          rep = int'(cw.run_count);
+          rep   = int'(cw.run_count);
+          quiet = cw.run_quiet;
           if (cw.run_abort) fail("bench: abort with run_start");
           busy_exp = 1'b1;
           run_first_exp = exp_started;
           run_first_verdict = verdicts;
-          // No experiment starts in a cycle with swap_pending high: the RUN is taken and its
-          // first experiment starts after the swap, as a repeat would.
-          if (swap_req) ms = MS_GAP;
+          run_completed = 0;
+          run_non_ok = 0;
+          run_first_status = 0;
+          run_first_leaf = 0;
+          run_words = 0;
+          last_taken_cycle = 0;
+          // No experiment starts on a bank that is not validated, nor in a cycle with
+          // swap_pending high (the RUN is taken; its first experiment starts after the swap).
+          if (swap_req || !wb.active_validated) ms = MS_GAP;
           else start_experiment();
         end
       end
       MS_GAP: begin
-        if (x_valid || vs.valid) fail("x_valid or verdict valid between experiments");
-        if (rep == 0) begin
-          ms = MS_IDLE;
-          busy_exp = 1'b0;
-        end else if (!swap_req) start_experiment();
+        if (x_valid) fail("x_valid between experiments");
+        if (rep == 0 || cw.run_abort || gap_cancel) begin
+          // ABORT in the cycle a repeat could start wins: no repeat starts.
+          rep = 0;
+          end_run();
+          if (ms == MS_SUMW) summary_cycle();
+          else if (vs.valid) fail("word valid at the end of a RUN");
+        end else begin
+          if (vs.valid) fail("word valid between experiments");
+          if (!swap_req) start_experiment();
+        end
       end
       MS_FIRST: begin
         if (ev == EV_X) begin
@@ -524,11 +798,13 @@ module tb_walker;
             fail($sformatf(
                  "step %0d: x_data %0d, expected %0d", step_index, x_data, ex_x[step_index]));
           wait_count = 1;
-          step_x();
-        end else begin
-          if (!vs.valid || x_valid) fail("verdict expected in this cycle (x_valid low)");
-          else step_verdict();
-        end
+          if (ex_be_last && step_index == ex_nx - 1) begin
+            // Parity fault in this node: BANK_ERROR at the end of its first cycle.
+            if (x_ready != ex_be_taken) fail("bench: first-cycle x_ready against the plan");
+            ev = EV_V;
+            ms = MS_FIRST;
+          end else step_x();
+        end else verdict_cycle(rep_before_abort);
       end
       MS_XW: begin
         wait_count++;
@@ -541,28 +817,67 @@ module tb_walker;
         if (x_valid || vs.valid) fail("x_valid or verdict valid while waiting for the response");
         if (resp_now) begin
           step_index++;
-          ev = (step_index < ex_nx) ? EV_X : EV_V;
-          ms = MS_FIRST;
+          if (step_index < ex_nx) begin
+            ev = EV_X;
+            ms = MS_FIRST;
+          end else if (ex_check) ms = MS_CHECK;
+          else begin
+            ev = EV_V;
+            ms = MS_FIRST;
+          end
         end else if (wait_count == TIMEOUT_CYC) begin
           ev = EV_V;
           ms = MS_FIRST;
         end
       end
+      MS_CHECK: begin
+        if (x_valid || vs.valid) fail("x_valid or verdict valid in the CHECK cycle");
+        ev = EV_V;
+        ms = MS_FIRST;
+      end
       MS_VRD: begin
         if (!vs.valid || x_valid) fail("verdict valid fell before it was taken");
         else step_verdict();
       end
+      MS_SUMW, MS_SUM: summary_cycle();
       default: fail("monitor state");
     endcase
+
+    // A verdict is made at this edge: fail rises with any status but OK, bank_err strobes in
+    // this cycle for BANK_ERROR; fail falls only at fail_clr without a non-OK verdict.
+    made = (ms == MS_FIRST) && (ev == EV_V);
+    if (wb.bank_err !== (made && ex_status == int'(ST_BANK_ERROR)))
+      fail($sformatf(
+           "bank_err %b, expected %b", wb.bank_err, made && ex_status == int'(ST_BANK_ERROR)));
+    // bank_err_evt: one strobe per BANK_ERROR verdict, with bank_err or in the cycle after it.
+    if (made && ex_status == int'(ST_BANK_ERROR)) begin
+      if (evt_pending) fail("no bank_err_evt for a BANK_ERROR verdict");
+      evt_pending  = 1'b1;
+      evt_deadline = cycle + 1;
+      bank_err_count++;
+    end
+    if (cw.bank_err_evt) begin
+      if (evt_pending) evt_pending = 1'b0;
+      else fail("bank_err_evt without a BANK_ERROR verdict");
+    end else if (evt_pending && cycle >= evt_deadline) begin
+      fail("no bank_err_evt for a BANK_ERROR verdict");
+      evt_pending = 1'b0;
+    end
+    if (made && ex_status != int'(ST_OK)) begin
+      if (!fail_exp) fail_rise_count++;
+      if (cw.fail_clr) begin
+        fail_clr_lost_count++;
+        if (trace) $display("fail_clr at the edge of status %0d, exp %0d", ex_status, exp_started);
+      end
+      fail_exp = 1'b1;
+    end else if (cw.fail_clr) fail_exp = 1'b0;
   endfunction
 
   // The target: takes x when its plan says so, answers from its table, injects strays.
   function automatic void target_cycle();
     int next_cycle_no;
-    bit take;
     plan_t next_plan;
     next_cycle_no = cycle + 1;
-    take = 1'b0;
     if (x_valid) begin
       if (!tg_active) begin
         tg_active = 1'b1;
@@ -573,18 +888,20 @@ module tb_walker;
       if (x_ready) begin
         int resp;
         int t_take;
-        take = 1'b1;
+        bit be_step;
         t_take = tg_xwait + 1;
+        be_step = be_plan.exists(tgt_idx);
         resp = (tg_plan.yforce >= 0) ? tg_plan.yforce : m_out[tgt_state][x_data];
         tgt_state = m_next[tgt_state][x_data];
         tg_win_lo = cycle + 1;
         if (!tg_plan.mute) begin
           tg_resp_cycle = cycle + tg_plan.lat;
           tg_resp_y = resp;
-          tg_resp_kind = (t_take + tg_plan.lat <= TIMEOUT_CYC) ? 1 : 2;
+          tg_resp_kind = (t_take + tg_plan.lat <= TIMEOUT_CYC && !be_step) ? 1 : 2;
         end
         tg_win_hi = (t_take + tg_plan.lat <= TIMEOUT_CYC && !tg_plan.mute) ?
             cycle + tg_plan.lat : cycle + (TIMEOUT_CYC - t_take);
+        if (be_step) tg_win_hi = tg_win_lo - 1;  // the walker waits for nothing
         tg_active = 1'b0;
         tgt_idx++;
       end else begin
@@ -595,7 +912,7 @@ module tb_walker;
         end
       end
     end else if (tg_active) begin
-      tg_active = 1'b0;  // withdrawn at the timeout
+      tg_active = 1'b0;  // withdrawn at the timeout or at a parity error
       tgt_idx++;
     end
 
@@ -640,29 +957,29 @@ module tb_walker;
     drv_idle_ready <= 1'b0;
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
   always @(posedge clk) begin
     cycle++;
-    if (cycle > WATCHDOG_CYC) $fatal(1, "watchdog: %0d cycles", cycle);
     if (!rst_n) begin
       ms = MS_IDLE;
       rep = 0;
+      quiet = 1'b0;
       busy_exp = 1'b0;
       stray_exp = 0;
       quiet_cycles = 0;
+      fail_exp = 1'b0;
+      evt_pending = 1'b0;
       ref_idx = ref_idx + 1000;
       tgt_idx = ref_idx;
       target_reset();
       active_q <= 1'b0;
       swap_req <= 1'b0;
+      b_valid[0] = 1'b0;
+      b_valid[1] = 1'b0;
       reset_count++;
     end else begin
       monitor_cycle();
       target_cycle();
+      if (wb.bank_err) b_valid[wb.rd_bank] = 1'b0;
       if (swap_req && wb.walker_idle) begin
         active_q <= ~active_q;
         swap_req <= 1'b0;
@@ -675,38 +992,154 @@ module tb_walker;
       2: vs.ready <= 1'b1;
       default: vs.ready <= ($urandom_range(0, 99) < p_vready);
     endcase
-    noise_sym   <= X_W'($urandom);
-    noise_sync  <= 1'($urandom);
     noise_kind  <= (2 * NRESP)'($urandom);
     noise_value <= (VAL_W * NRESP)'($urandom);
+    noise_par   <= NRESP'($urandom);
   end
 
-  // ================================================================ trees and machines
+  // ================================================================ trees, upsets and machines
+  // An unused node's header is all-zero with good parity (reset, CLEAR).
+  function automatic void unuse(input int bk, input int index);
+    b_used[bk][index]  = 0;
+    b_sym[bk][index]   = 0;
+    b_sync[bk][index]  = 0;
+    b_hflip[bk][index] = 1'b0;
+  endfunction
+
   function automatic void tree_clear(input int bk);
     for (int n = 0; n < NODES; n++) begin
-      b_used[bk][n] = 0;
-      b_sym[bk][n]  = 0;
-      b_sync[bk][n] = 0;
+      unuse(bk, n);
       for (int r = 0; r < NRESP; r++) begin
         b_kind[bk][n][r]  = int'(KIND_NONE);
         b_value[bk][n][r] = 0;
+        b_bflip[bk][n][r] = 1'b0;
       end
     end
-    for (int s = 0; s < NSYM; s++) b_weight[bk][s] = 0;
+    for (int s = 0; s < NSYM; s++) begin
+      b_weight[bk][s] = 0;
+      b_wflip[bk][s]  = 1'b0;
+    end
     b_yalpha[bk] = 0;
+    b_aflip[bk]  = 1'b0;
   endfunction
 
+  // WR_NODE: used, symbol and sync; every slot NONE, value 0.
   function automatic void node(input int bk, input int index, input int sym, input int sync = 0);
-    b_used[bk][index] = 1;
-    b_sym[bk][index]  = sym;
-    b_sync[bk][index] = sync;
-    for (int r = 0; r < NRESP; r++) b_kind[bk][index][r] = int'(KIND_NONE);
+    b_used[bk][index]  = 1;
+    b_sym[bk][index]   = sym;
+    b_sync[bk][index]  = sync;
+    b_hflip[bk][index] = 1'b0;
+    for (int r = 0; r < NRESP; r++) begin
+      b_kind[bk][index][r]  = int'(KIND_NONE);
+      b_value[bk][index][r] = 0;
+      b_bflip[bk][index][r] = 1'b0;
+    end
   endfunction
 
+  // WR_BRANCH: a NONE branch stores value 0.
   function automatic void branch(input int bk, input int index, input int resp,
                                  input logic [1:0] kind, input int value);
     b_kind[bk][index][resp]  = int'(kind);
-    b_value[bk][index][resp] = value;
+    b_value[bk][index][resp] = (kind == KIND_NONE) ? 0 : value;
+    b_bflip[bk][index][resp] = 1'b0;
+  endfunction
+
+  // Single-bit upsets. which: a data bit of the item, or -1 for its parity bit. Each upset is
+  // remembered so that undo_upsets() can flip the same bits back.
+  typedef enum int {
+    UP_HEADER,  // which: 0 used, 1 sync, 2.. symbol bits
+    UP_SLOT,    // which: 0..VAL_W-1 value bits, VAL_W.. kind bits
+    UP_WEIGHT,
+    UP_YALPHA
+  } upset_kind_t;
+
+  typedef struct {
+    upset_kind_t kind;
+    int bk;
+    int index;
+    int resp;
+    int which;
+  } upset_t;
+
+  upset_t upsets_done[$];
+  int upset_count;
+
+  function automatic void apply_upset(input upset_t up);
+    case (up.kind)
+      UP_HEADER: begin
+        case (up.which)
+          -1: ;
+          0: b_used[up.bk][up.index] ^= 1;
+          1: b_sync[up.bk][up.index] ^= 1;
+          default: b_sym[up.bk][up.index] ^= 1 << (up.which - 2);
+        endcase
+        b_hflip[up.bk][up.index] ^= 1'b1;
+      end
+      UP_SLOT: begin
+        if (up.which >= VAL_W) b_kind[up.bk][up.index][up.resp] ^= 1 << (up.which - VAL_W);
+        else if (up.which >= 0) b_value[up.bk][up.index][up.resp] ^= 1 << up.which;
+        b_bflip[up.bk][up.index][up.resp] ^= 1'b1;
+      end
+      UP_WEIGHT: begin
+        if (up.which >= 0) b_weight[up.bk][up.index] ^= 1 << up.which;
+        b_wflip[up.bk][up.index] ^= 1'b1;
+      end
+      default: begin
+        if (up.which >= 0) b_yalpha[up.bk] ^= 1 << up.which;
+        b_aflip[up.bk] ^= 1'b1;
+      end
+    endcase
+  endfunction
+
+  function automatic void upset(input upset_kind_t kind, input int bk, input int index,
+                                input int resp, input int which);
+    upset_t up;
+    up = '{kind: kind, bk: bk, index: index, resp: resp, which: which};
+    apply_upset(up);
+    upsets_done.push_back(up);
+    upset_count++;
+  endfunction
+
+  // Flips every upset bit back and validates both banks again (the host rewrote them).
+  function automatic void undo_upsets();
+    while (upsets_done.size() > 0) apply_upset(upsets_done.pop_back());
+    b_valid[0] = 1'b1;
+    b_valid[1] = 1'b1;
+  endfunction
+
+  // One random upset in bank bk, anywhere.
+  function automatic void random_upset(input int bk);
+    case (pick(
+        3
+    ))
+      0: upset(UP_HEADER, bk, $urandom_range(0, NODES - 1), 0, $urandom_range(-1, X_W + 1));
+      1: begin
+        int victim = $urandom_range(0, NODES - 1);
+        for (int tries = 0; tries < 64 && b_used[bk][victim] == 0; tries++)
+        victim = $urandom_range(0, NODES - 1);
+        // Value and parity bits only: a kind bit could leave kind 3, which no write stores.
+        upset(UP_SLOT, bk, victim, $urandom_range(0, NRESP - 1), $urandom_range(-1, VAL_W - 1));
+      end
+      2: upset(UP_WEIGHT, bk, $urandom_range(0, NSYM - 1), 0, $urandom_range(-1, W_W - 1));
+      default: upset(UP_YALPHA, bk, 0, 0, $urandom_range(-1, NRESP - 1));
+    endcase
+  endfunction
+
+  // Upsets applied at the edge before a given experiment of the run starts (hook_exp counts
+  // experiments since time 0), so its entry and first cycle both see them.
+  int hook_exp;
+  upset_t hook_upsets[$];
+
+  function automatic void boundary_hook();
+    if (hook_exp == exp_started + 1) begin
+      foreach (hook_upsets[i]) begin
+        apply_upset(hook_upsets[i]);
+        upsets_done.push_back(hook_upsets[i]);
+        upset_count++;
+      end
+      hook_upsets.delete();
+      hook_exp = -1;
+    end
   endfunction
 
   // Tree D1: weights x0=1 x1=2 x2=3 (x3 unused), responses {0,1,2} legal.
@@ -758,6 +1191,25 @@ module tb_walker;
     for (int r = 0; r < NRESP; r++) branch(bk, 1, r, KIND_LEAF, 14);
   endfunction
 
+  // Tree C1, for the CHECK path: weights x0=1 x1=2 x2=3 x3=4, every response legal.
+  //   node 0 (x1): y0 -> node 5 (unused), y1 -> node 6, y2 -> leaf 7, y3 -> node 2
+  //   node 6 (x3): every response -> leaf 8
+  //   node 2 (x0, sync): branch 0 -> node 9 (unused)
+  function automatic void tree_c1(input int bk);
+    tree_clear(bk);
+    for (int s = 0; s < NSYM; s++) b_weight[bk][s] = s + 1;
+    b_yalpha[bk] = 4'b1111;
+    node(bk, 0, 1);
+    branch(bk, 0, 0, KIND_CHILD, 5);
+    branch(bk, 0, 1, KIND_CHILD, 6);
+    branch(bk, 0, 2, KIND_LEAF, 7);
+    branch(bk, 0, 3, KIND_CHILD, 2);
+    node(bk, 6, 3);
+    for (int r = 0; r < NRESP; r++) branch(bk, 6, r, KIND_LEAF, 8);
+    node(bk, 2, 0, 1);
+    branch(bk, 2, 0, KIND_CHILD, 9);
+  endfunction
+
   // A chain of len nodes, every response moving to the next node, all weights w: an
   // experiment of exactly len symbols weighing len * w.
   function automatic void tree_chain(input int bk, input int len, input int weight);
@@ -776,6 +1228,7 @@ module tb_walker;
   // non-zero weight; some responses outside the output alphabet.
   function automatic void tree_random(input int bk);
     int syms[$];
+    bit used[NODES];
     tree_clear(bk);
     for (int s = 0; s < NSYM; s++)
     if ($urandom_range(0, 3) != 0) begin
@@ -787,15 +1240,15 @@ module tb_walker;
       syms.push_back(2);
     end
     b_yalpha[bk] = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 2 ** NRESP - 1) : 2 ** NRESP - 1;
-    b_used[bk][0] = 1;
+    used[0] = 1'b1;
     for (int n = 0; n < NODES; n++) begin
-      if (b_used[bk][n] == 0) continue;
+      if (!used[n]) continue;
       node(bk, n, syms[$urandom_range(0, syms.size()-1)], ($urandom_range(0, 4) == 0));
       for (int r = 0; r < NRESP; r++) begin
         int choice = $urandom_range(0, 9);
         if (choice < 6 && n < NODES - 1) begin
           int child = $urandom_range(n + 1, (n + 4 < NODES - 1) ? n + 4 : NODES - 1);
-          b_used[bk][child] = 1;
+          used[child] = 1'b1;
           branch(bk, n, r, KIND_CHILD, child);
         end else if (choice < 9) branch(bk, n, r, KIND_LEAF, $urandom_range(0, 2 ** LABEL_W - 1));
         else branch(bk, n, r, KIND_NONE, 0);
@@ -881,7 +1334,7 @@ module tb_walker;
         branch(bk, n, r, KIND_CHILD, target);
       end
     end
-    if ($urandom_range(0, 9) == 0) b_used[bk][0] = 0;
+    if ($urandom_range(0, 9) == 0) unuse(bk, 0);
   endfunction
 
   function automatic void machine_random();
@@ -894,32 +1347,35 @@ module tb_walker;
 
   // ================================================================ drivers (falling edge)
   task automatic tick(input int cycles = 1);
-    repeat (cycles) @(negedge clk);
+    cr.wait_cycles(cycles);
   endtask
 
-  task automatic wait_idle(input int limit = 200000);
+  // Waits until the RUN is over, no swap is pending and no response is still on its way.
+  task automatic wait_idle(input int limit = 400000);
     int waited = 0;
-    while (ms != MS_IDLE || busy_exp || swap_req) begin
+    while (ms != MS_IDLE || busy_exp || swap_req || tg_resp_cycle >= cycle || tg_active) begin
       tick();
       waited++;
-      if (waited > limit) $fatal(1, "RUN did not end in %0d cycles", limit);
+      if (waited > limit) fatal_error($sformatf("RUN did not end in %0d cycles", limit));
     end
   endtask
 
   // Sends run_start for one cycle at the next idle point.
-  task automatic start_run(input int count);
+  task automatic start_run(input int count, input bit quiet_run = 1'b0);
     wait_idle();
     cw.run_start = 1'b1;
     cw.run_count = RUN_W'(count);
+    cw.run_quiet = quiet_run;
     tick();
     cw.run_start = 1'b0;
     cw.run_count = RUN_W'($urandom);
+    cw.run_quiet = 1'($urandom);
   endtask
 
-  // One RUN to its end; checks the number of verdicts.
-  task automatic run(input int count, input int expected_verdicts = -1);
+  // One RUN to its end; checks the number of verdicts (experiments, shown or not).
+  task automatic run(input int count, input int expected_verdicts = -1, input bit quiet_run = 1'b0);
     int verdicts_at_start = verdicts;
-    start_run(count);
+    start_run(count, quiet_run);
     wait_idle();
     if (expected_verdicts < 0) expected_verdicts = count;
     if (verdicts - verdicts_at_start != expected_verdicts)
@@ -963,6 +1419,20 @@ module tb_walker;
     run(1);
     if (held_verdict !== want)
       fail($sformatf("directed: verdict %s, hand-computed %s", vstr(held_verdict), vstr(want)));
+    void'(check(1'b1, "directed verdict"));
+  endtask
+
+  // A quiet RUN and its SUMMARY against one written by hand.
+  task automatic expect_summary(input int count, input int completed, input int non_ok,
+                                input logic [2:0] fstat, input int fleaf);
+    logic [31:0] want;
+    int summaries_before = summaries;
+    want = make_summary(8'(completed), 8'(non_ok), fstat, 8'(fleaf));
+    run(count, completed, 1'b1);
+    if (summaries != summaries_before + 1) fail("quiet RUN: no SUMMARY");
+    else if (held_summary !== want)
+      fail($sformatf("directed: SUMMARY %s, hand-computed %s", vstr(held_summary), vstr(want)));
+    void'(check(1'b1, "directed SUMMARY"));
   endtask
 
   task automatic request_swap(input int delay = 0);
@@ -984,13 +1454,29 @@ module tb_walker;
     join_none
   endtask
 
+  // Reset; afterwards the host validates both banks again.
   task automatic do_reset(input int cycles);
-    rst_n = 1'b0;
+    cr.rst_n = 1'b0;
     cw.run_start = 1'b0;
     cw.run_abort = 1'b0;
+    cw.fail_clr = 1'b0;
     swap_req = 1'b0;
     tick(cycles);
-    rst_n = 1'b1;
+    cr.rst_n   = 1'b1;
+    b_valid[0] = 1'b1;
+    b_valid[1] = 1'b1;
+  endtask
+
+  task automatic pulse_abort();
+    cw.run_abort = 1'b1;
+    tick();
+    cw.run_abort = 1'b0;
+  endtask
+
+  task automatic pulse_fail_clr();
+    cw.fail_clr = 1'b1;
+    tick();
+    cw.fail_clr = 1'b0;
   endtask
 
   task automatic peers_ready();
@@ -1015,7 +1501,74 @@ module tb_walker;
     vready_mode = 0;
   endtask
 
+  function automatic int exp_started_in_run();
+    return exp_started - run_first_exp;
+  endfunction
+
+  function automatic int verdicts_in_run();
+    return verdicts - run_first_verdict;
+  endfunction
+
+  // An upset while an experiment runs, in a node it has not entered yet (or in the weight of a
+  // later node's symbol, or in the alphabet): the path up to now is the same, so predicting the
+  // experiment again from its start gives the verdict it must now end in.
+  task automatic upset_midrun(input upset_kind_t kind, input int bk, input int index,
+                              input int resp, input int which);
+    upset(kind, bk, index, resp, which);
+    be_from_step = step_index + 1;
+    ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
+    be_from_step = 0;
+  endtask
+
   // ================================================================ tests
+  // Directed outcomes on tree D1 (bank 0) as a table: responses, budget, and the verdict written
+  // by hand from the specification.
+  typedef struct {
+    int budget;
+    int ny;
+    int ys[4];
+    logic [2:0] status;
+    int leaf;
+    int sum;
+    int steps;
+  } outcome_t;
+
+  outcome_t outcome_table[$] = '{
+      '{40, 1, '{1, 0, 0, 0}, ST_OK, 5, 2, 1},
+      '{40, 1, '{2, 0, 0, 0}, ST_NO_MATCH, 0, 2, 1},
+      '{40, 1, '{3, 0, 0, 0}, ST_ILLEGAL_Y, 0, 2, 1},
+      '{40, 3, '{0, 2, 0, 0}, ST_OK, 17, 6, 3},
+      '{40, 2, '{0, 3, 0, 0}, ST_ILLEGAL_Y, 3, 3, 2},  // illegal at a sync node
+      '{40, 4, '{0, 1, 2, 1}, ST_OK, 31, 9, 4},  // sync node 20: branch 0 whatever the response
+      '{40, 3, '{0, 0, 1, 0}, ST_NO_MATCH, 7, 6, 3},
+      // BUDGET at the root (one CHECK cycle), mid-path, and a path weight equal to the budget.
+      '{
+          1,
+          0,
+          '{0, 0, 0, 0},
+          ST_BUDGET,
+          0,
+          0,
+          0
+      },
+      '{0, 0, '{0, 0, 0, 0}, ST_BUDGET, 0, 0, 0},
+      '{5, 2, '{0, 0, 0, 0}, ST_BUDGET, 7, 3, 2},
+      '{6, 3, '{0, 0, 0, 0}, ST_OK, 17, 6, 3},
+      '{9, 4, '{0, 1, 2, 2}, ST_OK, 31, 9, 4},
+      '{8, 3, '{0, 1, 2, 0}, ST_BUDGET, 20, 6, 3},
+      '{2, 1, '{1, 0, 0, 0}, ST_OK, 5, 2, 1}
+  };
+
+  task automatic run_table(input outcome_t table_rows[$]);
+    foreach (table_rows[i]) begin
+      int ys[$];
+      cw.budget = SUM_W'(table_rows[i].budget);
+      for (int k = 0; k < table_rows[i].ny; k++) ys.push_back(table_rows[i].ys[k]);
+      responses(ys);
+      expect_one(table_rows[i].status, table_rows[i].leaf, table_rows[i].sum, table_rows[i].steps);
+    end
+  endtask
+
   task automatic t_outcomes();
     tree_d1(0);
     tree_d2(1);
@@ -1029,41 +1582,7 @@ module tb_walker;
         p_stray = 20;
         dir_jitter = 1'b1;
       end
-      cw.budget = SUM_W'(40);
-      responses('{1});
-      expect_one(ST_OK, 5, 2, 1);
-      responses('{2});
-      expect_one(ST_NO_MATCH, 0, 2, 1);
-      responses('{3});
-      expect_one(ST_ILLEGAL_Y, 0, 2, 1);
-      responses('{0, 2, 0});
-      expect_one(ST_OK, 17, 6, 3);
-      responses('{0, 3});
-      expect_one(ST_ILLEGAL_Y, 3, 3, 2);  // illegal at a sync node
-      responses('{0, 1, 2, 1});
-      expect_one(ST_OK, 31, 9, 4);  // sync node 20: branch 0 whatever the response
-      responses('{0, 0, 1});
-      expect_one(ST_NO_MATCH, 7, 6, 3);
-      // BUDGET at the root, mid-path, and a path weight equal to the budget.
-      cw.budget = SUM_W'(1);
-      expect_one(ST_BUDGET, 0, 0, 0);
-      cw.budget = SUM_W'(0);
-      expect_one(ST_BUDGET, 0, 0, 0);
-      cw.budget = SUM_W'(5);
-      responses('{0, 0});
-      expect_one(ST_BUDGET, 7, 3, 2);
-      cw.budget = SUM_W'(6);
-      responses('{0, 0, 0});
-      expect_one(ST_OK, 17, 6, 3);
-      cw.budget = SUM_W'(9);
-      responses('{0, 1, 2, 2});
-      expect_one(ST_OK, 31, 9, 4);
-      cw.budget = SUM_W'(8);
-      responses('{0, 1, 2});
-      expect_one(ST_BUDGET, 20, 6, 3);
-      cw.budget = SUM_W'(2);
-      responses('{1});
-      expect_one(ST_OK, 5, 2, 1);
+      run_table(outcome_table);
       // TIMEOUT waiting for x_ready (symbol not applied) and for y_valid (applied).
       cw.budget = SUM_W'(BUDGET_MAX);
       plan_at(0, .sx(TIMEOUT_CYC + 2));
@@ -1175,6 +1694,11 @@ module tb_walker;
     vready_mode = 2;
     wait_idle();
     if (held_verdict !== make_verdict(ST_OK, 17, 6, 3)) fail("verdict with strays");
+    // In CHECK cycles: BUDGET at the root, many times.
+    cw.budget = SUM_W'(1);
+    p_stray   = 70;
+    run(40);
+    cw.budget = SUM_W'(BUDGET_MAX);
     // Random strays through whole RUNs of random trees.
     machine_random();
     for (int i = 0; i < 20; i++) begin
@@ -1184,9 +1708,9 @@ module tb_walker;
     end
     p_stray = 0;
     tick(4);
-    for (int c = 0; c < 5; c++)
+    for (int c = 0; c < 6; c++)
       if (stray_by_kind[c] == 0) fail($sformatf("no stray of kind %0d was exercised", c));
-    // Saturation at 255, cleared by reset only.
+    // Saturation at 127, cleared by reset only.
     p_stray = 100;
     tick(300);
     p_stray = 0;
@@ -1208,18 +1732,37 @@ module tb_walker;
       tree_chain(0, len, WMAX);
       cw.budget = SUM_W'(len * WMAX);  // the path weight equals the budget: runs to the end
       expect_one(ST_OK, len % 32, len * WMAX, len);
-      cw.budget = SUM_W'(len * WMAX - 1);  // the last symbol would exceed it
+      cw.budget = SUM_W'(len * WMAX - 1);  // the last symbol would exceed it: CHECK, BUDGET
       expect_one(ST_BUDGET, len - 1, (len - 1) * WMAX, len - 1);
+      // A quiet RUN of one experiment that ends OK: its SUMMARY where the verdict would be.
+      cw.budget = SUM_W'(len * WMAX);
+      expect_summary(1, 1, 0, 3'd0, 0);
     end
+    // BANK_ERROR in the first cycle of the last node, x taken at once (always-ready target).
+    tree_chain(0, 5, 2);
+    cw.budget = SUM_W'(BUDGET_MAX);
+    upset(UP_HEADER, 0, 4, 0, -1);
+    expect_one(ST_BANK_ERROR, 4, 10, 5);
+    undo_upsets();
     // Back to back repeats of the longest chain.
     tree_chain(0, NODES, 1);
     cw.budget = SUM_W'(BUDGET_MAX);
     run(20);
-    $display("latency: %0d always-ready experiments, verdict valid at start + 2L + %0d at worst",
-             fast_count, worst_fast_excess);
-    $display("latency: RUN word to res valid = (2L + %0d) + 2 through cmd_rx and res_tx",
-             worst_fast_excess);
-    if (fast_count < 2 * NODES) fail("too few always-ready experiments");
+    $display("latency: %0d always-ready experiments; verdict valid at start + 2L + %0d (entered",
+             fast_count, worst_excess[0]);
+    $display("latency:   node), + %0d (CHECK), + %0d (first-cycle BANK_ERROR, x taken)",
+             worst_excess[1], worst_excess[2]);
+    $display(
+        "latency: RUN word to res valid = that + 2 through cmd_rx and res_tx: 2L+%0d, 2L+%0d (CHECK)",
+        worst_excess[0] + 2, worst_excess[1] + 2);
+    if (gap_cycles.size() > 0) begin
+      int worst = 0;
+      foreach (gap_cycles[i]) if (gap_cycles[i] > worst) worst = gap_cycles[i];
+      $display("latency: repeat gap, verdict taken to next x valid: %0d cycles at worst (%0d gaps)",
+               worst, gap_cycles.size());
+      void'(check(worst == 2, "repeat gap of 2 cycles"));
+    end
+    if (fast_count < 3 * NODES) fail("too few always-ready experiments");
   endtask
 
   task automatic t_repeat();
@@ -1248,35 +1791,27 @@ module tb_walker;
     cw.budget = SUM_W'(BUDGET_MAX);
     peers_ready();
     // ABORT while idle has no effect.
-    cw.run_abort = 1'b1;
-    tick();
-    cw.run_abort = 1'b0;
+    pulse_abort();
     run(4);
     // ABORT while waiting for x_ready in the second experiment: two verdicts.
     for (int i = 0; i < 10; i++) plan_at(i, .sx(6), .yforce(0));
     start_run(5);
     while (!(ms == MS_XW && exp_started_in_run() == 2)) tick();
-    cw.run_abort = 1'b1;
-    tick();
-    cw.run_abort = 1'b0;
+    pulse_abort();
     wait_idle();
     if (verdicts_in_run() != 2) fail($sformatf("ABORT: %0d verdicts", verdicts_in_run()));
     // ABORT while waiting for the response.
     for (int i = 0; i < 10; i++) plan_at(i, .lat(8), .yforce(1));
     start_run(5);
     while (!(ms == MS_YW && exp_started_in_run() == 3)) tick();
-    cw.run_abort = 1'b1;
-    tick();
-    cw.run_abort = 1'b0;
+    pulse_abort();
     wait_idle();
     if (verdicts_in_run() != 3) fail($sformatf("ABORT: %0d verdicts", verdicts_in_run()));
     // ABORT while the verdict is held (not taken).
     vready_mode = 1;
     start_run(10);
     while (!(ms == MS_VRD && exp_started_in_run() == 1)) tick();
-    cw.run_abort = 1'b1;
-    tick();
-    cw.run_abort = 1'b0;
+    pulse_abort();
     tick(3);
     vready_mode = 2;
     wait_idle();
@@ -1305,9 +1840,7 @@ module tb_walker;
     plan_at(0, .lat(5), .yforce(1));
     start_run(1);
     while (ms != MS_YW) tick();
-    cw.run_abort = 1'b1;
-    tick();
-    cw.run_abort = 1'b0;
+    pulse_abort();
     wait_idle();
     run(3);
     // Random ABORTs.
@@ -1317,22 +1850,10 @@ module tb_walker;
       start_run($urandom_range(1, 8));
       tick($urandom_range(0, 40));
       while (!(ms == MS_XW || ms == MS_YW || (ms == MS_VRD && !vs.ready)) && busy_exp) tick();
-      if (busy_exp) begin
-        cw.run_abort = 1'b1;
-        tick();
-        cw.run_abort = 1'b0;
-      end
+      if (busy_exp) pulse_abort();
       wait_idle();
     end
   endtask
-
-  function automatic int exp_started_in_run();
-    return exp_started - run_first_exp;
-  endfunction
-
-  function automatic int verdicts_in_run();
-    return verdicts - run_first_verdict;
-  endfunction
 
   // Runs until the walker holds a verdict with more repeats to come, then takes it in the
   // next cycle and raises swap_req offset cycles after that cycle (negative: before).
@@ -1460,7 +1981,7 @@ module tb_walker;
     peers_random(.timeout_pm(5));
     for (int i = 0; i < 60; i++) begin
       tree_random(1 - int'(active_q));
-      start_run($urandom_range(1, 6));
+      start_run($urandom_range(1, 6), 1'(i % 3 == 0));
       tick($urandom_range(0, 30));
       tree_random(1 - int'(active_q));
       request_swap($urandom_range(0, 20));
@@ -1469,13 +1990,14 @@ module tb_walker;
   endtask
 
   // Trees VALIDATE would reject: the walker ends with NO_MATCH at the current node on a CHILD
-  // naming an unused node, the node itself or a lower node, and at node 0 on an unused root.
+  // naming an unused node (after a CHECK cycle on it), the node itself or a lower node, and at
+  // node 0 on an unused root (CHECK cycle).
   task automatic t_bad_tree();
     int chain_sum;
     for (int pass = 0; pass < 2; pass++) begin
       tree_bad(0);
       tree_bad(1);
-      b_used[1][0] = 0;  // the shadow tree has every node but the root
+      unuse(1, 0);  // the shadow tree has every node but the root
       peers_ready();
       if (pass == 1) begin
         // Same stimulus with x stalls, slow responses, strays and a slow sink.
@@ -1591,6 +2113,7 @@ module tb_walker;
       swap_req = 1'b1;
       cw.run_start = 1'b1;
       cw.run_count = RUN_W'(round + 1);
+      cw.run_quiet = 1'(round % 2);
       tick();
       cw.run_start = 1'b0;
       while (swap_count == flips) tick();
@@ -1621,10 +2144,10 @@ module tb_walker;
       tick($urandom_range(0, (i % 3 == 0) ? 700 : 60));
       do_reset($urandom_range(1, 3));
       // The reset state is checked by the monitor in every cycle from here on: idle, busy
-      // low, repeats 0, stray count 0, walker_idle high, rd_bank = bank A.
+      // low, fail low, repeats 0, stray count 0, walker_idle high, rd_bank = bank A.
       tick(3);
       if (active_q != 1'b0) fail("bench: pointer after reset");
-      if (x_valid || vs.valid || busy || cw.busy || cw.repeats_left != 0 ||
+      if (x_valid || vs.valid || busy || cw.busy || cw.repeats_left != 0 || cw.fail ||
           cw.state != WS_IDLE || int'(cw.stray_count) != stray_exp || !wb.walker_idle)
         fail("walker not in its reset state");
       // Back in operation.
@@ -1632,8 +2155,702 @@ module tb_walker;
     end
   endtask
 
+  // Parity faults found by the walker: BANK_ERROR at the entered node at the end of its first
+  // cycle, with x taken there (applied, response stray) or not (withdrawn). Each row: the
+  // upset, the responses, the x stall of the faulty node's step, and the verdict by hand.
+  typedef struct {
+    string what;
+    upset_kind_t kind;
+    int index;
+    int resp;
+    int which;
+    int ny;
+    int ys[4];
+    int fstep;  // the step of the faulty node
+    int stall;  // x_ready low for this many cycles at the faulty node (0: taken at once)
+    logic [2:0] status;
+    int leaf;
+    int sum;
+    int steps;
+  } be_case_t;
+
+  // verilog_format: off
+  be_case_t be_table[$] = '{
+      '{"root header sync, x taken",
+        UP_HEADER, 0, 0, 1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
+      '{"root header sync, x not taken",
+        UP_HEADER, 0, 0, 1, 1, '{1, 0, 0, 0}, 0, 2, ST_BANK_ERROR, 0, 0, 0},
+      '{"root header parity bit",
+        UP_HEADER, 0, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
+      '{"root symbol bit: x0 presented",
+        UP_HEADER, 0, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 1, 1},
+      '{"root slot not selected (NONE value)",
+        UP_SLOT, 0, 2, 0, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
+      '{"root slot kind bit, x not taken",
+        UP_SLOT, 0, 1, VAL_W, 1, '{1, 0, 0, 0}, 0, 1, ST_BANK_ERROR, 0, 0, 0},
+      '{"root slot parity bit",
+        UP_SLOT, 0, 3, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
+      '{"weight of the root's symbol, parity bit",
+        UP_WEIGHT, 1, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
+      '{"weight of the root's symbol, bit 0: 3 applied",
+        UP_WEIGHT, 1, 0, 0, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 3, 1},
+      '{"weight of an unused symbol: no error",
+        UP_WEIGHT, 3, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_OK, 5, 2, 1},
+      '{"alphabet parity bit",
+        UP_YALPHA, 0, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
+      '{"alphabet bit 3, x not taken",
+        UP_YALPHA, 0, 0, 3, 1, '{1, 0, 0, 0}, 0, 3, ST_BANK_ERROR, 0, 0, 0},
+      '{"child header symbol bit (sync node 3)",
+        UP_HEADER, 3, 0, 2, 1, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 3, 4, 2},
+      '{"child header, x not taken",
+        UP_HEADER, 3, 0, -1, 1, '{0, 0, 0, 0}, 1, 2, ST_BANK_ERROR, 3, 2, 1},
+      '{"unused slot 3 of sync node 3",
+        UP_SLOT, 3, 3, 4, 1, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 3, 3, 2},
+      '{"slot 1 of node 7",
+        UP_SLOT, 7, 1, -1, 2, '{0, 0, 0, 0}, 2, 0, ST_BANK_ERROR, 7, 6, 3},
+      '{"header of sync node 20",
+        UP_HEADER, 20, 0, 1, 3, '{0, 0, 2, 0}, 3, 0, ST_BANK_ERROR, 20, 9, 4},
+      '{"header of sync node 20, x not taken",
+        UP_HEADER, 20, 0, 2, 3, '{0, 0, 2, 0}, 3, 1, ST_BANK_ERROR, 20, 6, 3},
+      '{"weight of x2 at node 7",
+        UP_WEIGHT, 2, 0, 1, 2, '{0, 0, 0, 0}, 2, 0, ST_BANK_ERROR, 7, 4, 3},
+      '{"a node off the path: no error",
+        UP_HEADER, 4, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_OK, 5, 2, 1},
+      '{"a slot of an unused node: no error",
+        UP_SLOT, 9, 0, 1, 3, '{0, 0, 0, 0}, 0, 0, ST_OK, 17, 6, 3}
+  };
+  // verilog_format: on
+
+  task automatic t_bank_error();
+    tree_d1(0);
+    tree_d2(1);
+    cw.budget = SUM_W'(40);
+    for (int pass = 0; pass < 2; pass++) begin
+      peers_ready();
+      if (pass == 1) begin
+        vready_mode = 0;
+        p_vready = 40;
+        p_stray = 15;
+      end
+      foreach (be_table[i]) begin
+        be_case_t be_row = be_table[i];
+        int strays_before = stray_exp;
+        upset(be_row.kind, 0, be_row.index, be_row.resp, be_row.which);
+        for (int k = 0; k < be_row.ny; k++)
+        plan_at(k, .sx((k == be_row.fstep) ? be_row.stall : 0), .lat(2), .yforce(be_row.ys[k]));
+        if (be_row.fstep >= be_row.ny) plan_at(be_row.fstep, .sx(be_row.stall), .lat(2));
+        // The faulty node's x, if taken, gets its response two cycles later: stray.
+        expect_one(be_row.status, be_row.leaf, be_row.sum, be_row.steps);
+        void'(check(
+            b_valid[0] == (be_row.status != ST_BANK_ERROR),
+            {
+              be_row.what, ": validated flag after the verdict"
+            }
+        ));
+        if (pass == 0 && be_row.status == ST_BANK_ERROR && be_row.stall == 0) begin
+          tick(4);
+          void'(check(stray_exp == strays_before + 1, {be_row.what, ": late response not stray"}));
+        end
+        // No further RUN starts on the bank: the next RUN ends without an experiment.
+        if (be_row.status == ST_BANK_ERROR) run(3, 0);
+        undo_upsets();
+      end
+    end
+    // A RUN of 5: the first experiment ends in BANK_ERROR, the other four are cancelled.
+    peers_ready();
+    upset(UP_SLOT, 0, 7, 0, 2);
+    for (int i = 0; i < 10; i++) plan_at(i, .yforce(0));
+    run(5, 1);
+    if (held_verdict !== make_verdict(ST_BANK_ERROR, 7, 6, 3)) fail("RUN 5: BANK_ERROR verdict");
+    undo_upsets();
+    // The fault is reached by the third experiment only: three verdicts.
+    upset(UP_HEADER, 0, 7, 0, -1);
+    plan_at(0, .yforce(1));
+    plan_at(1, .yforce(1));
+    plan_at(2, .yforce(0));
+    plan_at(3, .yforce(0));
+    vready_mode = 0;
+    p_vready = 50;
+    run(6, 3);
+    undo_upsets();
+    // The fault applied at a boundary, before the fourth experiment of a RUN of 8.
+    peers_ready();
+    hook_exp = exp_started + 4;
+    hook_upsets.push_back('{kind: UP_YALPHA, bk: 0, index: 0, resp: 0, which: 0});
+    run(8, 4);
+    if (held_verdict !== make_verdict(ST_BANK_ERROR, 0, 2, 1)) fail("hooked upset: verdict");
+    undo_upsets();
+    // On bank 1 after a swap: bank_err clears bank 1's flag only.
+    request_swap();
+    tick(3);
+    upset(UP_SLOT, 1, 1, 3, 1);
+    responses('{2, 1});
+    expect_one(ST_BANK_ERROR, 1, 11, 2);
+    void'(check(!b_valid[1] && b_valid[0], "bank_err cleared the flag of the walker's bank"));
+    undo_upsets();
+    request_swap();
+    tick(3);
+    if (bank_err_count == 0) fail("no BANK_ERROR seen");
+  endtask
+
+  // Upsets during an experiment, in parts it has not used yet: found at the next entered node.
+  typedef struct {
+    string what;
+    upset_kind_t kind;
+    int index;
+    int resp;
+    int which;
+    int ny;
+    int ys[4];
+    int at_step;  // the upset lands while this step waits (for x_ready when x_wait, else for y)
+    bit x_wait;
+    logic [2:0] status;
+    int leaf;
+    int sum;
+    int steps;
+  } midrun_case_t;
+
+  // verilog_format: off
+  midrun_case_t midrun_table[$] = '{
+      '{"header of node 7, at node 3",
+        UP_HEADER, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 6, 3},
+      '{"node 7 symbol x2 -> x3 (weight 0), x wait at node 3",
+        UP_HEADER, 7, 0, 2, 3, '{0, 0, 0, 0}, 1, 1, ST_BANK_ERROR, 7, 3, 3},
+      '{"weight of x2, at node 3",
+        UP_WEIGHT, 2, 0, 0, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 5, 3},
+      '{"alphabet parity, at the root",
+        UP_YALPHA, 0, 0, -1, 3, '{0, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 3, 3, 2},
+      '{"slot of sync node 20, at node 7",
+        UP_SLOT, 20, 3, 1, 4, '{0, 0, 2, 1}, 2, 0, ST_BANK_ERROR, 20, 9, 4},
+      '{"header of node 4 off the path, at node 3",
+        UP_HEADER, 4, 0, 0, 2, '{0, 3, 0, 0}, 1, 0, ST_ILLEGAL_Y, 3, 3, 2},
+      '{"slot of node 7 off the path, at node 3",
+        UP_SLOT, 4, 0, 0, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3}
+  };
+  // verilog_format: on
+
+  task automatic t_upset_midrun();
+    tree_d1(0);
+    cw.budget = SUM_W'(40);
+    for (int pass = 0; pass < 2; pass++) begin
+      peers_ready();
+      if (pass == 1) begin
+        vready_mode = 0;
+        p_vready = 40;
+        p_stray = 15;
+      end
+      foreach (midrun_table[i]) begin
+        midrun_case_t midrun_row = midrun_table[i];
+        logic [31:0] want;
+        want = make_verdict(midrun_row.status, 8'(midrun_row.leaf), 13'(midrun_row.sum),
+                            6'(midrun_row.steps));
+        for (int k = 0; k < midrun_row.ny; k++)
+        plan_at(k, .sx((k == midrun_row.at_step && midrun_row.x_wait) ? 8 : 0),
+                .lat((k == midrun_row.at_step) ? 8 : 1), .yforce(midrun_row.ys[k]));
+        start_run(1);
+        while (!(step_index == midrun_row.at_step && (midrun_row.x_wait ? ms == MS_XW : ms == MS_YW)))
+        tick();
+        tick(2);
+        upset_midrun(midrun_row.kind, 0, midrun_row.index, midrun_row.resp, midrun_row.which);
+        wait_idle();
+        if (held_verdict !== want)
+          fail($sformatf(
+               "%s: verdict %s, hand-computed %s", midrun_row.what, vstr(held_verdict), vstr(want)
+               ));
+        void'(check(1'b1, midrun_row.what));
+        undo_upsets();
+      end
+    end
+  endtask
+
+  // The CHECK path: a node decided on but not entered (unused root or child: NO_MATCH; root or
+  // child over budget: BUDGET) costs one CHECK cycle on its header, and for BUDGET the weight
+  // compared; a fault there turns the verdict into BANK_ERROR at that node.
+  typedef struct {
+    string what;
+    int budget;
+    int unused_root;
+    int up_kind;  // -1 none, else an upset_kind_t
+    int index;
+    int resp;
+    int which;
+    int ny;
+    int ys[2];
+    logic [2:0] status;
+    int leaf;
+    int sum;
+    int steps;
+  } check_case_t;
+
+  // verilog_format: off
+  check_case_t check_table[$] = '{
+      '{"unused root",
+        40, 1, -1, 0, 0, 0, 0, '{0, 0}, ST_NO_MATCH, 0, 0, 0},
+      '{"unused root, header sync bit",
+        40, 1, UP_HEADER, 0, 0, 1, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
+      '{"unused root, header parity",
+        40, 1, UP_HEADER, 0, 0, -1, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
+      '{"unused root, used bit: entered",
+        40, 1, UP_HEADER, 0, 0, 0, 1, '{0, 0}, ST_BANK_ERROR, 0, 1, 1},
+      '{"root over budget",
+        1, 0, -1, 0, 0, 0, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
+      '{"root over budget, header",
+        1, 0, UP_HEADER, 0, 0, 1, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
+      '{"root over budget, weight parity",
+        1, 0, UP_WEIGHT, 1, 0, -1, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
+      '{"root over budget, weight bit",
+        1, 0, UP_WEIGHT, 1, 0, 3, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
+      '{"root over budget, slot: not checked",
+        1, 0, UP_SLOT, 0, 2, 0, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
+      '{"root over budget, alphabet: not checked",
+        1, 0, UP_YALPHA, 0, 0, -1, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
+      '{"unused child",
+        40, 0, -1, 0, 0, 0, 1, '{0, 0}, ST_NO_MATCH, 0, 2, 1},
+      '{"unused child, header symbol bit",
+        40, 0, UP_HEADER, 5, 0, 3, 1, '{0, 0}, ST_BANK_ERROR, 5, 2, 1},
+      '{"unused child, header parity",
+        40, 0, UP_HEADER, 5, 0, -1, 1, '{0, 0}, ST_BANK_ERROR, 5, 2, 1},
+      '{"unused child, used bit: entered",
+        40, 0, UP_HEADER, 5, 0, 0, 1, '{0, 0}, ST_BANK_ERROR, 5, 3, 2},
+      '{"unused child, its slot: not checked",
+        40, 0, UP_SLOT, 5, 1, 0, 1, '{0, 0}, ST_NO_MATCH, 0, 2, 1},
+      '{"child over budget",
+        5, 0, -1, 0, 0, 0, 1, '{1, 0}, ST_BUDGET, 6, 2, 1},
+      '{"child over budget, header",
+        5, 0, UP_HEADER, 6, 0, 1, 1, '{1, 0}, ST_BANK_ERROR, 6, 2, 1},
+      '{"child over budget, weight parity",
+        5, 0, UP_WEIGHT, 3, 0, -1, 1, '{1, 0}, ST_BANK_ERROR, 6, 2, 1},
+      '{"child over budget, its slot: not checked",
+        5, 0, UP_SLOT, 6, 0, -1, 1, '{1, 0}, ST_BUDGET, 6, 2, 1},
+      '{"child at the budget: entered",
+        6, 0, -1, 0, 0, 0, 2, '{1, 3}, ST_OK, 8, 6, 2},
+      '{"unused child of a sync node",
+        40, 0, -1, 0, 0, 0, 2, '{3, 1}, ST_NO_MATCH, 2, 3, 2},
+      '{"unused child of a sync node, header",
+        40, 0, UP_HEADER, 9, 0, 2, 2, '{3, 2}, ST_BANK_ERROR, 9, 3, 2}
+  };
+  // verilog_format: on
+
+  task automatic t_check();
+    for (int pass = 0; pass < 2; pass++) begin
+      peers_ready();
+      if (pass == 1) begin
+        vready_mode = 0;
+        p_vready = 40;
+        p_stray = 25;
+      end
+      foreach (check_table[i]) begin
+        check_case_t check_row = check_table[i];
+        int ys[$];
+        tree_c1(0);
+        if (check_row.unused_root != 0) unuse(0, 0);
+        if (check_row.up_kind >= 0)
+          upset(upset_kind_t'(check_row.up_kind), 0, check_row.index, check_row.resp,
+                check_row.which);
+        cw.budget = SUM_W'(check_row.budget);
+        for (int k = 0; k < check_row.ny; k++) ys.push_back(check_row.ys[k]);
+        responses(ys);
+        expect_one(check_row.status, check_row.leaf, check_row.sum, check_row.steps);
+        undo_upsets();
+      end
+    end
+    // Repeats of CHECK verdicts back to back, and a quiet RUN of them.
+    peers_ready();
+    tree_c1(0);
+    cw.budget = SUM_W'(1);
+    run(12);
+    expect_summary(5, 5, 5, ST_BUDGET, 0);
+  endtask
+
+  // Quiet RUNs: only non-OK verdicts are offered, then exactly one SUMMARY as the last word.
+  task automatic t_quiet();
+    tree_d1(0);
+    tree_d2(1);
+    peers_ready();
+    cw.budget = SUM_W'(40);
+    // All OK.
+    for (int i = 0; i < 20; i++) plan_at(i, .yforce(1));
+    expect_summary(20, 20, 0, 3'd0, 0);
+    // Quiet RUN 3, the second experiment not OK (the spec's diagram).
+    plan_at(0, .yforce(1));
+    plan_at(1, .yforce(2));
+    plan_at(2, .yforce(1));
+    expect_summary(3, 3, 1, ST_NO_MATCH, 0);
+    // The first non-OK is recorded, later ones counted; the last experiment non-OK.
+    plan_at(0, .yforce(0));
+    plan_at(1, .yforce(3));  // ILLEGAL_Y at sync node 3
+    plan_at(2, .yforce(1));
+    plan_at(3, .yforce(3));  // ILLEGAL_Y at the root
+    plan_at(4, .yforce(0));
+    plan_at(5, .yforce(0));
+    plan_at(6, .yforce(1));  // NO_MATCH at node 7
+    expect_summary(4, 4, 3, ST_ILLEGAL_Y, 3);
+    // A quiet RUN of one non-OK experiment, and with a slow sink.
+    plan_at(0, .mute(1));
+    expect_summary(1, 1, 1, ST_TIMEOUT, 0);
+    vready_mode = 0;
+    p_vready = 25;
+    for (int i = 0; i < 12; i++) plan_at(i, .yforce((i % 3 == 0) ? 2 : 1));
+    expect_summary(12, 12, 4, ST_NO_MATCH, 0);
+    // BUDGET at the root (CHECK), quiet.
+    peers_ready();
+    cw.budget = SUM_W'(0);
+    expect_summary(3, 3, 3, ST_BUDGET, 0);
+    cw.budget = SUM_W'(40);
+    // A quiet RUN ended by a BANK_ERROR: the third experiment reaches the fault.
+    upset(UP_HEADER, 0, 7, 0, 1);
+    plan_at(0, .yforce(1));
+    plan_at(1, .yforce(1));
+    plan_at(2, .yforce(0));
+    plan_at(3, .yforce(0));
+    expect_summary(10, 3, 1, ST_BANK_ERROR, 7);
+    undo_upsets();
+    // Quiet RUN across a swap at a boundary: it continues on the other bank.
+    for (int i = 0; i < 6; i++) plan_at(i, .lat(3), .yforce(1));
+    start_run(6, 1'b1);
+    tick(10);
+    request_swap();
+    wait_idle();
+    request_swap();
+    tick(3);
+    // A non-quiet RUN afterwards behaves as before.
+    for (int i = 0; i < 3; i++) plan_at(i, .yforce(2));
+    run(3);
+  endtask
+
+  // A quiet RUN of 255 experiments with every walker status, the BANK_ERROR last.
+  task automatic t_quiet_255();
+    int seen_before[8];
+    machine_random();
+    tree_random(0);
+    b_yalpha[0] = 4'b0111;  // response 3 is illegal
+    branch(0, 0, 2, KIND_NONE, 0);  // response 2 at the root: NO_MATCH
+    peers_random(.stall_pct(20), .max_stall(3), .max_lat(3), .timeout_pm(20), .stray(10),
+                 .vready(70));
+    pr_illegal_pct = 12;
+    foreach (status_seen[i]) seen_before[i] = status_seen[i];
+    cw.budget = SUM_W'(BUDGET_MAX);
+    hook_exp  = exp_started + 255;
+    hook_upsets.push_back('{kind: UP_YALPHA, bk: 0, index: 0, resp: 0, which: -1});
+    start_run(255, 1'b1);
+    // The budget changes live: some experiments start with a budget below the root's weight.
+    fork
+      begin
+        while (busy_exp && exp_started_in_run() < 250) begin
+          tick($urandom_range(5, 60));
+          cw.budget = SUM_W'(($urandom_range(0, 5) == 0) ? 0 : BUDGET_MAX);
+        end
+        cw.budget = SUM_W'(BUDGET_MAX);
+      end
+    join_none
+    wait_idle();
+    cw.budget = SUM_W'(BUDGET_MAX);
+    if (run_completed != 255) fail($sformatf("quiet RUN 255: %0d completed", run_completed));
+    for (int s = 0; s < 8; s++)
+      if (s != int'(ST_LIN_MISMATCH) && s != int'(ST_SUMMARY) && status_seen[s] == seen_before[s])
+        fail($sformatf("quiet RUN 255: no verdict of status %0d", s));
+    $display("quiet RUN 255: %0d non-OK, SUMMARY %s", run_non_ok, vstr(held_summary));
+    undo_upsets();
+  endtask
+
+  // ABORT of a quiet RUN at every point: the running experiment ends (shown if not OK), then the
+  // SUMMARY; ABORT while the SUMMARY is held changes nothing.
+  task automatic t_quiet_abort();
+    tree_d1(0);
+    peers_ready();
+    cw.budget = SUM_W'(40);
+    // While waiting for x_ready in the third experiment (OK): SUMMARY of 3.
+    for (int i = 0; i < 10; i++) plan_at(i, .sx(5), .yforce(1));
+    start_run(8, 1'b1);
+    while (!(ms == MS_XW && exp_started_in_run() == 3)) tick();
+    pulse_abort();
+    wait_idle();
+    void'(check(held_summary === make_summary(3, 0, 0, 0), "ABORT in x wait: SUMMARY"));
+    // While a non-OK verdict is held: the verdict, then the SUMMARY.
+    for (int i = 0; i < 10; i++) plan_at(i, .yforce(2));
+    start_run(8, 1'b1);
+    while (exp_started_in_run() != 2) tick();
+    vready_mode = 1;
+    while (ms != MS_VRD) tick();
+    pulse_abort();
+    tick(2);
+    vready_mode = 2;
+    wait_idle();
+    void'(check(held_summary === make_summary(2, 2, ST_NO_MATCH, 0), "ABORT, verdict held"));
+    // In the cycle a repeat could start, after a shown verdict: no repeat starts.
+    vready_mode = 1;
+    for (int i = 0; i < 10; i++) plan_at(i, .yforce(2));
+    start_run(8, 1'b1);
+    while (!(ms == MS_VRD && exp_started_in_run() == 1)) tick();
+    vready_mode = 2;
+    tick();  // ready high in this cycle: the verdict is taken here
+    tick();  // the cycle a repeat could start
+    if (ms != MS_GAP) fail("bench: not at the boundary");
+    pulse_abort();
+    wait_idle();
+    void'(check(held_summary === make_summary(1, 1, ST_NO_MATCH, 0), "ABORT at the boundary"));
+    // In the cycle an OK verdict would have been offered (repeats left), and in the next one.
+    for (int offset = 0; offset < 2; offset++) begin
+      for (int i = 0; i < 10; i++) plan_at(i, .yforce(1));
+      start_run(8, 1'b1);
+      while (!(ms == MS_YW && exp_started_in_run() == 2)) tick();
+      while (ms == MS_YW) tick();
+      // Now in the cycle that would offer the verdict of experiment 2.
+      tick(offset);
+      pulse_abort();
+      wait_idle();
+      void'(check(
+          held_summary === make_summary(
+              2, 0, 0, 0
+          ),
+          $sformatf(
+              "ABORT at the skipped verdict + %0d", offset)
+      ));
+    end
+    // While the SUMMARY is held, and after the RUN.
+    vready_mode = 1;
+    for (int i = 0; i < 10; i++) plan_at(i, .yforce(1));
+    start_run(2, 1'b1);
+    while (ms != MS_SUM) tick();
+    pulse_abort();
+    tick(3);
+    vready_mode = 2;
+    wait_idle();
+    void'(check(held_summary === make_summary(2, 0, 0, 0), "ABORT with the SUMMARY held"));
+    pulse_abort();
+    // Random ABORTs of quiet RUNs.
+    machine_random();
+    peers_random();
+    for (int i = 0; i < 40; i++) begin
+      tree_random(0);
+      start_run($urandom_range(1, 8), 1'b1);
+      tick($urandom_range(0, 60));
+      if (busy_exp) pulse_abort();
+      wait_idle();
+    end
+  endtask
+
+  // ABORT in the very cycle a repeat could start (non-quiet): no repeat starts, busy falls at
+  // the end of that cycle.
+  task automatic t_abort_boundary();
+    tree_d1(0);
+    cw.budget = SUM_W'(40);
+    for (int round = 0; round < 6; round++) begin
+      peers_ready();
+      for (int i = 0; i < 10; i++) plan_at(i, .yforce(round % 3));
+      start_run(5);
+      while (exp_started_in_run() != 1 + round % 3) tick();
+      vready_mode = 1;
+      while (ms != MS_VRD) tick();
+      vready_mode = 2;
+      tick();
+      tick();
+      if (ms != MS_GAP) fail("bench: not at the boundary");
+      pulse_abort();
+      wait_idle();
+      if (verdicts_in_run() != 1 + round % 3)
+        fail($sformatf("ABORT at the boundary: %0d verdicts", verdicts_in_run()));
+    end
+  endtask
+
+  // fail: set by every non-OK verdict (shown or not), never by OK, cleared only by fail_clr,
+  // which loses against a non-OK verdict made at the same edge; reset clears it. The monitor
+  // compares fail with its own model in every cycle.
+  task automatic t_fail();
+    int rises_before;
+    tree_d1(0);
+    peers_ready();
+    cw.budget = SUM_W'(40);
+    rises_before = fail_rise_count;
+    responses('{1});
+    expect_one(ST_OK, 5, 2, 1);
+    void'(check(!cw.fail, "fail after OK"));
+    // Every non-OK status, each cleared before the next.
+    responses('{2});
+    expect_one(ST_NO_MATCH, 0, 2, 1);
+    pulse_fail_clr();
+    responses('{3});
+    expect_one(ST_ILLEGAL_Y, 0, 2, 1);
+    pulse_fail_clr();
+    plan_at(0, .mute(1));
+    expect_one(ST_TIMEOUT, 0, 2, 1);
+    pulse_fail_clr();
+    cw.budget = SUM_W'(0);
+    expect_one(ST_BUDGET, 0, 0, 0);
+    cw.budget = SUM_W'(40);
+    pulse_fail_clr();
+    upset(UP_HEADER, 0, 0, 0, -1);
+    expect_one(ST_BANK_ERROR, 0, 2, 1);
+    undo_upsets();
+    pulse_fail_clr();
+    void'(check(fail_rise_count == rises_before + 5, "fail rose once per non-OK verdict"));
+    // OK and quiet OK do not set it; a quiet non-OK does.
+    for (int i = 0; i < 5; i++) plan_at(i, .yforce(1));
+    expect_summary(5, 5, 0, 3'd0, 0);
+    void'(check(!cw.fail, "fail after a quiet all-OK RUN"));
+    // fail_clr at the edge of a non-OK verdict: stays high. With always-ready peers the verdict
+    // of one step is made at the edge ending cycle start + 2.
+    for (int offset = 0; offset < 5; offset++) begin
+      pulse_fail_clr();
+      responses('{2});
+      start_run(1, 1'(offset % 2));
+      // Now in cycle start + 1 (x valid); the verdict is made at the end of start + 2.
+      tick(offset);
+      pulse_fail_clr();
+      wait_idle();
+      void'(check(
+          cw.fail == (offset <= 1),
+          $sformatf(
+              "fail after fail_clr at start + %0d and NO_MATCH", 1 + offset)
+      ));
+    end
+    // fail_clr at the edge of an OK verdict (shown or not): cleared.
+    for (int quiet_run = 0; quiet_run < 2; quiet_run++) begin
+      responses('{2});
+      expect_one(ST_NO_MATCH, 0, 2, 1);
+      responses('{1});
+      start_run(1, 1'(quiet_run));
+      tick(1);
+      pulse_fail_clr();
+      wait_idle();
+      void'(check(!cw.fail, "fail_clr at the edge of an OK verdict"));
+    end
+    responses('{2});
+    expect_one(ST_NO_MATCH, 0, 2, 1);
+    // Held while idle for a long time; fail_clr while idle clears it; reset clears it.
+    tick(50);
+    void'(check(cw.fail, "fail held"));
+    pulse_fail_clr();
+    responses('{2});
+    expect_one(ST_NO_MATCH, 0, 2, 1);
+    // Only the strobe at start + 2 above met a verdict's edge.
+    void'(check(
+        fail_clr_lost_count == 1,
+        $sformatf(
+            "%0d fail_clr strobes at the edge of a non-OK verdict, expected 1", fail_clr_lost_count)
+    ));
+    do_reset(2);
+    tick(2);
+    void'(check(!cw.fail && !fail_out, "fail after reset"));
+    // Random fail_clr strobes through random RUNs.
+    machine_random();
+    peers_random(.timeout_pm(10));
+    for (int i = 0; i < 40; i++) begin
+      tree_random_bad(0);
+      cw.budget = SUM_W'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 20) : BUDGET_MAX);
+      start_run($urandom_range(1, 6), 1'($urandom));
+      fork
+        begin
+          repeat ($urandom_range(
+              0, 4
+          )) begin
+            tick($urandom_range(0, 20));
+            cw.fail_clr = 1'b1;
+            tick();
+            cw.fail_clr = 1'b0;
+          end
+        end
+      join_none
+      wait_idle();
+      tick(25);
+    end
+  endtask
+
+  // No experiment starts while active_validated is low; when it falls during a RUN the repeats
+  // are cancelled at the next boundary and the RUN ends (with its SUMMARY if quiet).
+  task automatic t_unvalidated();
+    tree_d1(0);
+    peers_ready();
+    cw.budget = SUM_W'(40);
+    for (int quiet_run = 0; quiet_run < 2; quiet_run++) begin
+      b_valid[0] = 1'b0;
+      if (quiet_run) expect_summary(4, 0, 0, 3'd0, 0);
+      else run(4, 0);
+      b_valid[0] = 1'b1;
+      // Falls while the second experiment waits for its response: two verdicts.
+      for (int i = 0; i < 10; i++) plan_at(i, .lat(6), .yforce(i % 2 + 1));
+      start_run(6, 1'(quiet_run));
+      while (!(ms == MS_YW && exp_started_in_run() == 2)) tick();
+      b_valid[0] = 1'b0;
+      wait_idle();
+      void'(check(verdicts_in_run() == 2, "flag fell during experiment 2: two experiments"));
+      b_valid[0]  = 1'b1;
+      // Falls while a verdict is held.
+      vready_mode = 1;
+      for (int i = 0; i < 10; i++) plan_at(i, .yforce(2));
+      start_run(6, 1'(quiet_run));
+      while (!(ms == MS_VRD && exp_started_in_run() == 1)) tick();
+      b_valid[0] = 1'b0;
+      tick(3);
+      vready_mode = 2;
+      wait_idle();
+      void'(check(verdicts_in_run() == 1, "flag fell with a verdict held"));
+      b_valid[0]  = 1'b1;
+      // Falls in the cycle a repeat could start (after the verdict was taken).
+      vready_mode = 1;
+      start_run(6, 1'(quiet_run));
+      while (!(ms == MS_VRD && exp_started_in_run() == 1)) tick();
+      vready_mode = 2;
+      tick();
+      tick();
+      if (ms != MS_GAP) fail("bench: not at the boundary");
+      b_valid[0] = 1'b0;
+      wait_idle();
+      void'(check(verdicts_in_run() == 1, "flag fell at the boundary"));
+      b_valid[0] = 1'b1;
+    end
+  endtask
+
+  // Random RUNs (quiet or not) with upsets planted before RUNs and at boundaries, ABORTs and
+  // fail_clr; the banks are rewritten and validated again after each RUN.
+  task automatic t_random_upsets(input int runs);
+    machine_random();
+    for (int i = 0; i < runs; i++) begin
+      int bk = int'(active_q);
+      if (i % 25 == 0) machine_random();
+      peers_random(.stall_pct($urandom_range(0, 50)), .max_stall($urandom_range(1, 6)),
+                   .max_lat($urandom_range(1, 6)),
+                   .timeout_pm(($urandom_range(0, 3) == 0) ? 20 : 0), .stray($urandom_range(0, 20)),
+                   .vready($urandom_range(20, 100)));
+      if ($urandom_range(0, 1)) tree_random(bk);
+      else tree_random_bad(bk);
+      cw.budget = SUM_W'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 40) : BUDGET_MAX);
+      if ($urandom_range(0, 2) == 0) random_upset(bk);
+      if ($urandom_range(0, 2) == 0) begin
+        hook_exp = exp_started + $urandom_range(2, 5);
+        case (pick(
+            3
+        ))
+          0: hook_upsets.push_back('{kind: UP_YALPHA, bk: bk, index: 0, resp: 0, which: -1});
+          1:
+          hook_upsets.push_back('{kind: UP_WEIGHT, bk: bk, index: $urandom_range(0, NSYM - 1),
+                                resp: 0, which: -1});
+          default:
+          hook_upsets.push_back('{kind: UP_HEADER, bk: bk, index: $urandom_range(0, NODES - 1),
+                                resp: 0, which: $urandom_range(-1, X_W + 1)});
+        endcase
+      end
+      start_run($urandom_range(1, 6), 1'($urandom));
+      if ($urandom_range(0, 5) == 0) begin
+        tick($urandom_range(0, 40));
+        if (busy_exp) pulse_abort();
+      end
+      if ($urandom_range(0, 5) == 0) pulse_fail_clr();
+      wait_idle();
+      hook_exp = -1;
+      hook_upsets.delete();
+      undo_upsets();
+      if ($urandom_range(0, 9) == 0) begin
+        request_swap();
+        wait_idle();
+      end
+    end
+    if (bank_err_count == 0) fail("no BANK_ERROR in the random upsets");
+  endtask
+
   // timeout_pm: share of steps that time out, per mille (-1: mostly none, some runs 3 %).
-  task automatic t_random(input int runs, input int timeout_pm);
+  // quiet_pct: share of quiet RUNs.
+  task automatic t_random(input int runs, input int timeout_pm, input int quiet_pct = 0);
     machine_random();
     tree_random(0);
     tree_random(1);
@@ -1650,7 +2867,7 @@ module tb_walker;
       else if (choice < 30) cw.budget = SUM_W'($urandom_range(0, BUDGET_MAX));
       else cw.budget = SUM_W'(BUDGET_MAX);
       if ($urandom_range(0, 2) == 0) tree_random(1 - int'(active_q));
-      start_run($urandom_range(1, 6));
+      start_run($urandom_range(1, 6), 1'($urandom_range(0, 99) < quiet_pct));
       // Live budget: changes during the RUN apply to the next experiment only.
       fork
         begin
@@ -1665,11 +2882,7 @@ module tb_walker;
       if ($urandom_range(0, 9) == 0) begin
         tick($urandom_range(0, 30));
         while (!(ms == MS_XW || ms == MS_YW || (ms == MS_VRD && !vs.ready)) && busy_exp) tick();
-        if (busy_exp) begin
-          cw.run_abort = 1'b1;
-          tick();
-          cw.run_abort = 1'b0;
-        end
+        if (busy_exp) pulse_abort();
       end
       if ($urandom_range(0, 29) == 0) begin
         tick($urandom_range(0, 100));
@@ -1682,17 +2895,21 @@ module tb_walker;
 
   // ================================================================ main
   initial begin
-    string test_name;
+    string name;
     int runs;
     int timeout_pm;
+    int quiet_pct;
     cycle = 0;
-    fail_count = 0;
     ref_idx = 0;
     tgt_idx = 0;
-    rst_n = 1'b0;
+    hook_exp = -1;
+    busy_dc_until = -1;
+    cr.rst_n = 1'b0;
     cw.run_start = 1'b0;
     cw.run_count = '0;
+    cw.run_quiet = 1'b0;
     cw.run_abort = 1'b0;
+    cw.fail_clr = 1'b0;
     cw.budget = SUM_W'(BUDGET_MAX);
     swap_req = 1'b0;
     active_q = 1'b0;
@@ -1703,18 +2920,22 @@ module tb_walker;
     p_idle_ready = 50;
     p_vready = 100;
     vready_mode = 2;
-    worst_fast_excess = 0;
     tree_d1(0);
     tree_d2(1);
     machine_random();
     tgt_state = 0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("runs=%d", runs)) runs = 300;
     if (!$value$plusargs("timeout_pm=%d", timeout_pm)) timeout_pm = -1;
+    if (!$value$plusargs("quiet_pct=%d", quiet_pct)) quiet_pct = 0;
+    trace = $test$plusargs("trace");
+    test_start(name);
     tick(3);
-    rst_n = 1'b1;
+    cr.rst_n   = 1'b1;
+    b_valid[0] = 1'b1;
+    b_valid[1] = 1'b1;
     tick(5);
-    case (test_name)
+    case (name)
       "outcomes": t_outcomes();
       "timeout": t_timeout();
       "stray": t_stray();
@@ -1725,28 +2946,41 @@ module tb_walker;
       "reset": t_reset();
       "start_with_swap": t_start_with_swap();
       "bad_tree": t_bad_tree();
-      "random": t_random(runs, timeout_pm);
-      default: $fatal(1, "unknown test %s", test_name);
+      "bank_error": t_bank_error();
+      "check": t_check();
+      "quiet": t_quiet();
+      "quiet_255": t_quiet_255();
+      "quiet_abort": t_quiet_abort();
+      "abort_boundary": t_abort_boundary();
+      "fail": t_fail();
+      "unvalidated": t_unvalidated();
+      "upset_midrun": t_upset_midrun();
+      "random_upsets": t_random_upsets(runs);
+      "random": t_random(runs, timeout_pm, quiet_pct);
+      default: fatal_error($sformatf("unknown test %s", name));
     endcase
     wait_idle();
     tick(5);
-    if (verdicts == 0) fail("no verdict checked");
-    if (fail_count != 0) $fatal(1, "%0d checks failed", fail_count);
-    $display("walker %s: %0d experiments, %0d verdicts checked, %0d swaps, %0d resets", test_name,
-             exp_started, verdicts, swap_count, reset_count);
-    $display("  status OK %0d NO_MATCH %0d ILLEGAL_Y %0d TIMEOUT %0d BUDGET %0d; longest %0d steps",
-             status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
-             max_steps_seen);
-    $display("  strays: idle %0d, boundary %0d, x wait %0d, x-take cycle %0d, verdict held %0d",
-             stray_by_kind[0], stray_by_kind[1], stray_by_kind[2], stray_by_kind[3],
-             stray_by_kind[4]);
+    void'(check(verdicts > 0, "no verdict checked"));
+    $display("walker %s: %0d experiments, %0d verdicts, %0d SUMMARY words, %0d swaps, %0d resets",
+             name, exp_started, verdicts, summaries, swap_count, reset_count);
+    $display(
+        "  status OK %0d NO_MATCH %0d ILLEGAL_Y %0d TIMEOUT %0d BUDGET %0d BANK_ERROR %0d; longest %0d steps",
+        status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
+        status_seen[6], max_steps_seen);
+    $display(
+        "  strays: idle %0d, boundary %0d, x wait %0d, x-take %0d, verdict %0d, CHECK %0d, SUMMARY %0d, after error %0d",
+        stray_by_kind[0], stray_by_kind[1], stray_by_kind[2], stray_by_kind[3], stray_by_kind[4],
+        stray_by_kind[5], stray_by_kind[6], stray_by_kind[7]);
+    $display("  upsets %0d, BANK_ERROR %0d, fail rises %0d, SUMMARY at most %0d cycles late",
+             upset_count, bank_err_count, fail_rise_count, worst_sum_wait);
     if (fast_count > 0)
       $display(
-          "  always-ready experiments %0d: verdict at start + 2L + %0d at worst",
+          "  always-ready experiments %0d: verdict at start + 2L + %0d / %0d (CHECK) at worst",
           fast_count,
-          worst_fast_excess
+          worst_excess[0],
+          worst_excess[1]
       );
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    test_finish();
   end
 endmodule
