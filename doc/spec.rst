@@ -720,11 +720,15 @@ accepted, so the checks add nothing to the response-accept path:
   root or child over budget: BUDGET) first spends one CHECK cycle on that
   node's header and, for BUDGET, the weight compared. A fault turns the
   verdict into BANK_ERROR at that node; otherwise the verdict is the one
-  decided. This adds one cycle to those verdicts only.
+  decided. This adds one cycle to those verdicts only. A CHILD value at or
+  above NODES, or not above the current node, is judged from the current
+  node's own (already checked) copy and ends in NO_MATCH at once, without
+  CHECK, whether or not the named node is used.
 
 A BANK_ERROR clears the validated flag of the walker's bank
-(``bank_err``), sets the sticky BE bit of STATUS and ``fail``, and the RUN
-starts no further experiment.
+(``bank_err``, a one-cycle strobe at the edge the verdict is made, and
+``bank_err_evt`` to cmd_rx at the same edge), sets the sticky BE bit of
+STATUS and ``fail``, and the RUN starts no further experiment.
 
 RUN bookkeeping. An experiment starts only while the active bank is
 validated. At an experiment boundary with repeats left and the active bank
@@ -748,7 +752,10 @@ only those other than OK; it counts the experiments that end in a verdict,
 the non-OK ones, and records the first non-OK verdict's status and leaf.
 When the RUN ends (all experiments done, ABORT, or repeats cancelled by a
 bank error) it sends one SUMMARY word after its last verdict word, and the
-RUN ends when the SUMMARY is taken. An OK verdict of a quiet RUN is not
+RUN ends when the SUMMARY is taken. The SUMMARY is offered in the cycle
+after the last verdict word is taken, or, when the RUN ends at a boundary
+with no verdict to send (ABORT or a cancellation between experiments), in
+the cycle after the boundary. An OK verdict of a quiet RUN is not
 held: the next repeat starts in the cycle after it would have been offered,
 or, if it was the last, the SUMMARY is offered in the cycle its verdict
 would have been, so a one-experiment quiet RUN that ends OK meets the same
