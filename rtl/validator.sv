@@ -1,6 +1,6 @@
-// validator: checks the shadow bank on VALIDATE in one downward pass, one node per cycle, and
-// computes the heaviest path weight below every node on the way (doc/spec.rst, "validator").
-// Three-stage pipeline per node: fetch the entry, look up its children, sum and store.
+// validator: checks one bank (the shadow, or the active bank for an in-field re-check) on VALIDATE
+// in one downward pass, one node per cycle, checking parity and computing the heaviest path weight
+// below every node on the way (doc/spec.rst, "validator"). Between passes it serves READ requests.
 module validator
   import twig_seq_pkg::*;
 #(
@@ -18,6 +18,7 @@ module validator
   localparam int NODE_W = $clog2(NODES);
   localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
   localparam int NRESP = 2 ** Y_W;
+  localparam int NSYM = 2 ** X_W;
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
   localparam logic [NODE_W-1:0] LAST_NODE = NODE_W'(NODES - 1);
 
@@ -28,7 +29,8 @@ module validator
   // A node's children all have larger indices, so they have left the sum stage before the node
   // is looked up, except the node just above it, which is in the sum stage in the same cycle and
   // whose sum is forwarded. Faults are found in the look-up stage, in pass order; only the
-  // budget check waits for the sum. A full pass gives done NODES+2 cycles after start.
+  // budget check waits for the sum. A full pass gives done NODES+2 cycles after start. The symbol
+  // weights and the output alphabet are checked in the cycle of start, ahead of every node.
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -38,16 +40,62 @@ module validator
 
   val_state_t state;
 
-  // ---------------------------------------------------------------- fetch stage
+  // ---------------------------------------------------------------- bank operand and read port
+  // The bank under check is resolved from the pointer in the cycle of start and held for the
+  // pass; while idle the port follows a READ request, and otherwise rests on the bank a start
+  // would pick, so the first entry and the tables are read in the cycle of start.
+  logic start_bank;
+  logic check_bank;
+  logic recheck;
+  logic serve_read;
+
+  assign start_bank = ctl.start_active ? bank.active_bank : !bank.active_bank;
+  assign serve_read = (state == S_IDLE) && ctl.rd_req;
+
   // fetch_node rests at NODES-1 while idle, so the first entry is fetched in the cycle of start.
   logic [NODE_W-1:0] fetch_node;
   logic fetch;
   logic [X_W-1:0] fetch_sym;
 
+  always_comb begin
+    if (serve_read) begin
+      bank.rd_bank = ctl.rd_bank;
+      bank.rd_node = ctl.rd_node;
+    end else if (state == S_IDLE) begin
+      bank.rd_bank = start_bank;
+      bank.rd_node = fetch_node;
+    end else begin
+      bank.rd_bank = check_bank;
+      bank.rd_node = fetch_node;
+    end
+  end
+
+  // ---------------------------------------------------------------- parity of the port
+  // Even parity: a good item's bits and its parity bit XOR to 0.
+  logic hdr_perr;
+  logic [NRESP-1:0] slot_perr;
+  logic [NSYM-1:0] weight_perr;
+  logic yalpha_perr;
+  logic table_perr;
+
+  always_comb begin
+    hdr_perr = ^{bank.rd_used, bank.rd_sync, bank.rd_sym, bank.rd_hdr_par};
+    for (int br = 0; br < NRESP; br++) begin
+      slot_perr[br] = ^{bank.rd_kind[br], bank.rd_value[br], bank.rd_br_par[br]};
+    end
+    for (int sym = 0; sym < NSYM; sym++) begin
+      weight_perr[sym] = ^{bank.rd_weight[sym], bank.rd_weight_par[sym]};
+    end
+    yalpha_perr = ^{bank.rd_yalpha, bank.rd_yalpha_par};
+    table_perr  = |weight_perr || yalpha_perr;
+  end
+
   // Look-up stage registers: the entry fetched in the previous cycle.
   logic lk_valid;
   logic [NODE_W-1:0] lk_node;
   logic lk_used;
+  logic lk_hdr_perr;
+  logic lk_br_perr;
   logic lk_sync;
   logic [W_W-1:0] lk_weight;
   logic [NRESP-1:0][1:0] lk_kind;
@@ -69,7 +117,6 @@ module validator
   assign fetch = ((state == S_IDLE) && ctl.start)
       || ((state == S_SCAN) && lk_valid && (lk_node != '0));
   assign fetch_sym = bank.rd_sym;
-  assign bank.rd_node = fetch_node;
 
   // Entry payload is data: it matters only while lk_used, which is reset.
   always_ff @(posedge clk) begin
@@ -150,6 +197,7 @@ module validator
   logic root_missing;
   logic [3:0] fault_reason;
   logic root_summed;
+  logic table_fault;
 
   // Result, held from the end of the pass until the next start.
   logic result_pass;
@@ -157,13 +205,18 @@ module validator
   logic [NODE_W-1:0] result_node;
   logic [SUM_W-1:0] result_weight;
 
+  // A header is checkable from reset, so its parity is checked at every node; the branch slots
+  // only at a used node, where WR_NODE wrote all of them (also at a sync node).
   always_comb begin
-    node_fault   = lk_valid && lk_used && (bad_symbol || bad_child);
+    table_fault = (state == S_IDLE) && ctl.start && table_perr;
+    node_fault = lk_valid && (lk_hdr_perr || (lk_used && (lk_br_perr || bad_symbol || bad_child)));
     root_missing = lk_valid && (lk_node == '0) && !lk_used;
-    root_summed  = sum_valid && (sum_node == '0);
-    // A bad symbol is reported before a bad child of the same node, following the order of the
-    // fail reasons.
-    if (bad_symbol) begin
+    root_summed = sum_valid && (sum_node == '0);
+    // Parity comes first, then a bad symbol before a bad child of the same node, following the
+    // order of the checks. The symbol and children are not judged from a faulty entry.
+    if (lk_hdr_perr || lk_br_perr) begin
+      fault_reason = VF_PARITY;
+    end else if (bad_symbol) begin
       fault_reason = VF_BAD_SYMBOL;
     end else begin
       fault_reason = VF_BAD_CHILD;
@@ -177,6 +230,10 @@ module validator
       lk_valid <= 1'b0;
       lk_node <= LAST_NODE;
       lk_used <= 1'b0;
+      lk_hdr_perr <= 1'b0;
+      lk_br_perr <= 1'b0;
+      check_bank <= BANK_A;
+      recheck <= 1'b0;
       sum_valid <= 1'b0;
       sum_node <= LAST_NODE;
       sum_used <= 1'b0;
@@ -189,17 +246,27 @@ module validator
       if (fetch) begin
         lk_node <= fetch_node;
         lk_used <= bank.rd_used;
+        lk_hdr_perr <= hdr_perr;
+        lk_br_perr <= |slot_perr;
       end
       case (state)
         S_IDLE: begin
           if (ctl.start) begin
-            state <= S_SCAN;
-            fetch_node <= fetch_node - 1'b1;
-            lk_valid <= 1'b1;
+            check_bank <= start_bank;
+            recheck <= ctl.start_active;
             result_pass <= 1'b0;
-            result_reason <= VF_NONE;
             result_node <= '0;
             result_weight <= '0;
+            if (table_fault) begin
+              // Node 0 is reported; the pass ends before any node is looked up.
+              state <= S_DONE;
+              result_reason <= VF_TABLE_PARITY;
+            end else begin
+              state <= S_SCAN;
+              fetch_node <= fetch_node - 1'b1;
+              lk_valid <= 1'b1;
+              result_reason <= VF_NONE;
+            end
           end
         end
         S_SCAN: begin
@@ -264,10 +331,45 @@ module validator
   // the same result at the same edge.
   assign ctl.done = (state == S_DONE);
   assign ctl.pass = result_pass;
+  assign ctl.bank = check_bank;
+  assign ctl.recheck = recheck;
   assign ctl.reason = result_reason;
   assign ctl.node = result_node;
   assign ctl.weight = result_weight;
+  // tree_bank decides what a pass means for the active bank: it can clear that flag, not set it.
   assign bank.set_valid = (state == S_DONE);
+  assign bank.set_bank = check_bank;
   assign bank.set_pass = result_pass;
+
+  // ---------------------------------------------------------------- READ service
+  // A request in cycle r is answered in cycle r+1 from registers. The payload needs no reset: it
+  // is read only with rd_ack.
+  logic rd_ack;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ack <= 1'b0;
+    end else begin
+      rd_ack <= serve_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (serve_read) begin
+      ctl.rd_used <= bank.rd_used;
+      ctl.rd_sync <= bank.rd_sync;
+      ctl.rd_node_sym <= bank.rd_sym;
+      ctl.rd_hdr_perr <= hdr_perr;
+      ctl.rd_kind <= bank.rd_kind[ctl.rd_resp];
+      ctl.rd_value <= bank.rd_value[ctl.rd_resp];
+      ctl.rd_br_perr <= slot_perr[ctl.rd_resp];
+      ctl.rd_weight <= bank.rd_weight[ctl.rd_sym];
+      ctl.rd_weight_perr <= weight_perr[ctl.rd_sym];
+      ctl.rd_yalpha <= bank.rd_yalpha;
+      ctl.rd_yalpha_perr <= yalpha_perr;
+    end
+  end
+
+  assign ctl.rd_ack = rd_ack;
 
 endmodule
