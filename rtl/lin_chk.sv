@@ -34,11 +34,13 @@ module lin_chk
   // Active rows are stored re-indexed by sample age (bit a*M+j = y_(j+1) of the sample taken a
   // samples before the current one): the commit does the k-dependent realignment once, so the
   // per-sample XOR network needs no mux on k, and the bits at positions d >= k drop out here.
+  // READ un-maps them back to the host's layout.
   logic [WIN_W-1:0] staged_rows[L];
   logic [WIN_W-1:0] active_rows[L];
   logic [WIN_W-1:0] commit_rows[L];
   logic [3:0] order_k;  // committed order; 0 = disarmed
   logic commit_k_legal;
+  logic commit_take;  // the commit takes effect at this edge
 
   always_comb begin
     for (int row = 0; row < L; row++) begin
@@ -69,11 +71,11 @@ module lin_chk
         if (ctl.row_wr && ctl.row_idx == 3'(row)) begin
           staged_rows[row] <= ctl.row_mask;
         end
-        if (ctl.commit) begin
+        if (commit_take) begin
           active_rows[row] <= commit_rows[row];
         end
       end
-      if (ctl.commit) begin
+      if (commit_take) begin
         order_k <= commit_k_legal ? ctl.commit_k : '0;
       end
     end
@@ -109,15 +111,23 @@ module lin_chk
   end
 
   // ---------------------------------------------------------------- reconstruction and compare
-  logic [L-1:0] rec_u;  // u'(t-k+1)
+  logic [L-1:0] net_u;  // u'(t-k+1) from the XOR network
+  logic [L-1:0] rec_u;  // the same, with an applied self-test injection
   logic [L-1:0] applied_u;  // u(t-k+1) from the delay line
   logic [L-1:0] diff_u;
+  logic inj_armed;
+  logic [L-1:0] inj_bits;
+  logic inj_apply;
 
   always_comb begin
     for (int row = 0; row < L; row++) begin
-      rec_u[row] = ^(active_rows[row] & y_window);
+      net_u[row] = ^(active_rows[row] & y_window);
     end
   end
+
+  // The injection inverts the reconstructed input, so the compare, the alarm and the report see
+  // it exactly as a fault of the checked block.
+  assign rec_u = inj_apply ? (net_u ^ inj_bits) : net_u;
 
   always_comb begin
     applied_u = '0;
@@ -141,25 +151,29 @@ module lin_chk
   logic checked_now;
   logic mismatch_now;
   logic first_mismatch;
-  logic report_slot_free;
   logic report_load;
 
   assign armed = (order_k != '0);
   assign checked_now = lin_valid && armed && (flush_left == '0);
+  assign inj_apply = checked_now && inj_armed;
   assign mismatch_now = checked_now && (diff_u != '0);
-  // lin_alarm low means no mismatch yet since the commit.
+  // lin_alarm low means no mismatch yet since the commit. The commit waits for the report slot,
+  // so the slot is always free for the first mismatch of a configuration.
   assign first_mismatch = mismatch_now && !lin_alarm;
-  // The slot is refilled in the cycle its word is taken, like a one-entry pipeline buffer.
-  assign report_slot_free = !rep.valid || rep.ready;
-  assign report_load = first_mismatch && report_slot_free;
+  assign report_load = first_mismatch && !rep.valid;
 
-  // A commit in the cycle of a sample takes effect at the edge: the sample is judged with the
-  // old configuration (and may still queue its report), then the counts restart.
+  // The commit waits while a report is held, and lets a first mismatch of this cycle queue its
+  // report for the old configuration first, so no configuration's first mismatch loses its
+  // verdict. A sample in the commit cycle is judged with the old configuration, then the counts
+  // restart.
+  assign commit_take = ctl.commit && !rep.valid && !first_mismatch;
+  assign ctl.commit_ack = commit_take;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_left  <= '0;
       check_index <= '0;
-    end else if (ctl.commit) begin
+    end else if (commit_take) begin
       flush_left  <= (commit_k_legal && ctl.commit_k != '0) ? FLUSH_W'(ctl.commit_k - 4'd1) : '0;
       check_index <= '0;
     end else if (lin_valid && armed) begin
@@ -197,13 +211,12 @@ module lin_chk
     if (!rst_n) begin
       lin_alarm <= 1'b0;
       mismatch_count <= '0;
-    end else if (ctl.commit) begin
+    end else if (commit_take) begin
       lin_alarm <= 1'b0;
       mismatch_count <= '0;
     end else if (mismatch_now) begin
       lin_alarm <= 1'b1;
-      // Every mismatch but the reported one is counted, including a first mismatch whose
-      // report had to be dropped because an older one was still pending.
+      // Every mismatch but the reported one is counted.
       if (!report_load && mismatch_count != COUNT_MAX) begin
         mismatch_count <= mismatch_count + 1'b1;
       end
@@ -214,19 +227,74 @@ module lin_chk
   assign ctl.alarm = lin_alarm;
   assign ctl.mismatch_count = mismatch_count;
 
+  // ---------------------------------------------------------------- self-test
+  // One armed injection; a new LIN_TEST replaces it. It is used up by the first checked record
+  // after the arming edge, so it waits through a flush. A record checked at the arming edge
+  // consumes the injection armed before, and the new one waits for the next record. A commit
+  // cancels it: the host re-arms for the new configuration.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inj_armed <= 1'b0;
+      inj_bits  <= '0;
+    end else if (commit_take) begin
+      inj_armed <= 1'b0;
+      inj_bits  <= '0;
+    end else if (ctl.inj_arm) begin
+      inj_armed <= 1'b1;
+      inj_bits  <= ctl.inj_bits;
+    end else if (inj_apply) begin
+      inj_armed <= 1'b0;
+      inj_bits  <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------- readback
+  logic [WIN_W-1:0] staged_sel;
+  logic [WIN_W-1:0] active_sel;
+  logic [WIN_W-1:0] active_host;
+
+  always_comb begin
+    staged_sel = '0;
+    active_sel = '0;
+    for (int row = 0; row < L; row++) begin
+      if (ctl.rd_row == 3'(row)) begin
+        staged_sel = staged_rows[row];
+        active_sel = active_rows[row];
+      end
+    end
+    // Window position d of order k is age k-1-d; positions d >= k have no age and read 0.
+    active_host = '0;
+    for (int order = 1; order <= K_MAX; order++) begin
+      if (order_k == 4'(order)) begin
+        for (int age = 0; age < order; age++) begin
+          active_host[(order-1-age)*M+:M] = active_sel[age*M+:M];
+        end
+      end
+    end
+  end
+
+  assign ctl.rd_staged_mask = staged_sel;
+  assign ctl.rd_active_mask = active_host;
+  assign ctl.order_k = order_k;
+  assign ctl.inj_armed = inj_armed;
+  assign ctl.inj_pending_bits = inj_bits;
+
   // ---------------------------------------------------------------- report
   // One pending LIN_MISMATCH verdict. lin_chk never waits for res_tx: a mismatch that finds the
   // slot busy is counted instead of queued.
+  logic report_injected;
   logic [R_SAMPLE_W-1:0] report_sample;
-  logic [  R_BITS_W-1:0] report_bits;
+  logic [R_BITS_W-1:0] report_bits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rep.valid <= 1'b0;
+      report_injected <= 1'b0;
       report_sample <= '0;
       report_bits <= '0;
     end else if (report_load) begin
       rep.valid <= 1'b1;
+      report_injected <= inj_apply;
       report_sample <= check_index;
       report_bits <= R_BITS_W'(diff_u);
     end else if (rep.ready) begin
@@ -234,6 +302,6 @@ module lin_chk
     end
   end
 
-  assign rep.data = make_lin_verdict(report_sample, report_bits);
+  assign rep.data = make_lin_verdict(report_injected, report_sample, report_bits);
 
 endmodule
