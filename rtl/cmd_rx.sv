@@ -1,6 +1,6 @@
 // cmd_rx: command parser and table writer of twig-seq. Takes one command word per cycle, range-
 // and state-checks it, and either performs it through registered one-cycle strobes to the units
-// or rejects it with exactly one error word. Reports (error, VALIDATE, STATUS) go out on rep.
+// or rejects it with exactly one error word. Reports (error, VALIDATE, STATUS, READ) go out on rep.
 module cmd_rx
   import twig_seq_pkg::*;
 #(
@@ -42,6 +42,7 @@ module cmd_rx
   localparam logic [F_BUDGET_W-1:0] BUDGET_BAD_BITS = ~F_BUDGET_W'((1 << SUM_W) - 1);
   localparam logic [F_MASK_W-1:0] MASK_BAD_BITS = ~F_MASK_W'((1 << MASK_BITS) - 1);
   localparam logic [F_COUNT_W-1:0] COUNT_BAD_BITS = ~F_COUNT_W'((1 << RUN_W) - 1);
+  localparam logic [F_INJ_W-1:0] INJ_BAD_BITS = ~F_INJ_W'((1 << L) - 1);
   // Limits that are not powers of two; one spare bit where the limit itself needs it.
   localparam logic [F_NODE_W:0] NODE_LIMIT = (F_NODE_W + 1)'(NODES);
   localparam logic [F_VALUE_W-1:0] CHILD_LIMIT = F_VALUE_W'(NODES);
@@ -58,7 +59,9 @@ module cmd_rx
     S_REPORT,    // an error or report word waits on rep for res_tx
     S_VALIDATE,  // validator running, waiting for done
     S_SWAP,      // swap_req raised, waiting for swap_ack
-    S_STATUS     // one cycle for the strobes of earlier commands to land before the snapshot
+    S_STATUS,    // one cycle for the strobes of earlier commands to land before the snapshot
+    S_READ,      // as S_STATUS for READ; a bank item waits here for the validator's answer
+    S_COMMIT     // commit raised, waiting for commit_ack
   } state_t;
 
   state_t state_q;
@@ -80,6 +83,11 @@ module cmd_rx
   logic [F_MASK_W-1:0] f_mask;
   logic [F_K_W-1:0] f_k;
   logic [F_COUNT_W-1:0] f_count;
+  logic f_quiet;
+  logic f_active;
+  logic [F_ITEM_W-1:0] f_item;
+  logic [F_SUB_W-1:0] f_sub;
+  logic [F_INJ_W-1:0] f_inj;
 
   assign opcode = cmd_data[OPC_LSB+:OPC_W];
   assign cmd_bank = cmd_data[BANK_BIT];
@@ -96,6 +104,11 @@ module cmd_rx
   assign f_mask = cmd_data[F_MASK_LSB+:F_MASK_W];
   assign f_k = cmd_data[F_K_LSB+:F_K_W];
   assign f_count = cmd_data[F_COUNT_LSB+:F_COUNT_W];
+  assign f_quiet = cmd_data[F_QUIET_BIT];
+  assign f_active = cmd_data[F_ACTIVE_BIT];
+  assign f_item = cmd_data[F_ITEM_LSB+:F_ITEM_W];
+  assign f_sub = cmd_data[F_SUB_LSB+:F_SUB_W];
+  assign f_inj = cmd_data[F_INJ_LSB+:F_INJ_W];
 
   // ---------------------------------------------------------------- registers
   logic cmd_ready_q;
@@ -112,8 +125,10 @@ module cmd_rx
   logic [NRESP-1:0] wr_yalpha_q;
   logic swap_req_q;
   logic val_start_q;
+  logic val_active_q;
   logic run_start_q;
   logic [RUN_W-1:0] run_count_q;
+  logic run_quiet_q;
   logic abort_q;
   logic run_sent_q;
   logic [SUM_W-1:0] budget_q;
@@ -122,6 +137,18 @@ module cmd_rx
   logic [MASK_BITS-1:0] row_mask_q;
   logic commit_q;
   logic [3:0] commit_k_q;
+  logic fail_clr_q;
+  logic inj_arm_q;
+  logic [L-1:0] inj_bits_q;
+  logic bank_error_q;
+  logic rd_req_q;
+  logic rd_of_bank_q;
+  logic [F_ITEM_W-1:0] rd_item_q;
+  logic rd_bank_q;
+  logic [NODE_W-1:0] rd_node_q;
+  logic [Y_W-1:0] rd_resp_q;
+  logic [X_W-1:0] rd_sym_q;
+  logic [2:0] rd_row_q;
   logic rep_valid_q;
   logic [CMD_W-1:0] rep_data_q;
 
@@ -129,7 +156,11 @@ module cmd_rx
   logic cmd_take;
   logic opcode_known;
   logic is_bank_write;
+  logic is_clear_fail;
+  logic is_lin_test;
   logic range_bad;
+  logic read_of_bank;
+  logic node_bad;
   logic shadow_validated;
   logic run_busy;
   logic [3:0] reject_reason;
@@ -137,9 +168,16 @@ module cmd_rx
 
   assign cmd_take = cmd_valid && cmd_ready_q;
 
+  assign node_bad = {1'b0, f_node} >= NODE_LIMIT;
+
+  // The READ items answered from the bank go through the validator's read port.
+  assign read_of_bank = f_item inside {RD_NODE, RD_BRANCH, RD_WEIGHT, RD_YALPHA};
+
   always_comb begin
     opcode_known = 1'b1;
     is_bank_write = 1'b0;
+    is_clear_fail = 1'b0;
+    is_lin_test = 1'b0;
     range_bad = 1'b0;
     unique case (opcode)
       OPC_NOP, OPC_VALIDATE, OPC_SWAP, OPC_ABORT, OPC_STATUS: ;
@@ -154,12 +192,12 @@ module cmd_rx
       end
       OPC_WR_NODE: begin
         is_bank_write = 1'b1;
-        range_bad = ({1'b0, f_node} >= NODE_LIMIT) || |(f_sym & SYM_BAD_BITS);
+        range_bad = node_bad || |(f_sym & SYM_BAD_BITS);
       end
       OPC_WR_BRANCH: begin
         is_bank_write = 1'b1;
         // The value field is checked against what the kind makes of it; NONE ignores it.
-        range_bad = ({1'b0, f_node} >= NODE_LIMIT) || |(f_resp & RESP_BAD_BITS)
+        range_bad = node_bad || |(f_resp & RESP_BAD_BITS)
             || (f_kind == KIND_RESERVED)
             || (f_kind == KIND_CHILD && f_value >= CHILD_LIMIT)
             || (f_kind == KIND_LEAF && |(f_value & LABEL_BAD_BITS));
@@ -168,6 +206,26 @@ module cmd_rx
       OPC_SET_LIN_ROW: range_bad = ({1'b0, f_row} >= ROW_LIMIT) || |(f_mask & MASK_BAD_BITS);
       OPC_SET_LIN: range_bad = f_k > K_LIMIT;
       OPC_RUN: range_bad = (f_count == '0) || |(f_count & COUNT_BAD_BITS);
+      OPC_READ: begin
+        // Only the fields the item uses are checked.
+        unique case (f_item)
+          RD_NODE: range_bad = node_bad;
+          RD_BRANCH: range_bad = node_bad || |(f_resp & RESP_BAD_BITS);
+          RD_WEIGHT: range_bad = |(f_sym & SYM_BAD_BITS);
+          RD_ROW_STAGED, RD_ROW_ACTIVE: range_bad = {1'b0, f_row} >= ROW_LIMIT;
+          RD_LIN_K, RD_YALPHA, RD_BUDGET: range_bad = 1'b0;
+        endcase
+      end
+      OPC_EXT: begin
+        unique case (f_sub)
+          SUB_CLEAR_FAIL: is_clear_fail = 1'b1;
+          SUB_LIN_TEST: begin
+            is_lin_test = 1'b1;
+            range_bad   = (f_inj == '0) || |(f_inj & INJ_BAD_BITS);
+          end
+          default: opcode_known = 1'b0;
+        endcase
+      end
       default: opcode_known = 1'b0;
     endcase
   end
@@ -196,10 +254,18 @@ module cmd_rx
       reject_reason = ERR_BUSY;
     end else if (opcode == OPC_RUN && !bank.validated[bank.active_bank]) begin
       reject_reason = ERR_NO_TREE;
+    end else if (is_lin_test && !lin.armed) begin
+      reject_reason = ERR_NOT_ARMED;
     end
   end
 
   assign accept = cmd_take && reject_reason == ERR_NONE;
+
+  // Sticky bank error for STATUS: a walker BANK_ERROR, or a VALIDATE that found a parity fault.
+  logic bank_error_set;
+
+  assign bank_error_set = walk.bank_err_evt
+      || (val.done && (val.reason == VF_PARITY || val.reason == VF_TABLE_PARITY));
 
   // ---------------------------------------------------------------- report words
   status_word_t status_word;
@@ -213,8 +279,60 @@ module cmd_rx
     status_word.repeats_left = R_REPEATS_W'(walk.repeats_left);
     status_word.lin_armed = lin.armed;
     status_word.lin_alarm = lin.alarm;
+    status_word.fail = walk.fail;
+    status_word.bank_error = bank_error_q;
     status_word.lin_mismatch_count = lin.mismatch_count;
     status_word.stray_count = walk.stray_count;
+  end
+
+  // READ answers: bank items from the validator's registered read port, the others from cmd_rx
+  // and lin_chk in the cycle after the READ word, once earlier strobes have landed.
+  logic [CMD_W-1:0] read_bank_word;
+  logic [CMD_W-1:0] read_local_word;
+
+  always_comb begin
+    unique case (rd_item_q)
+      RD_NODE: begin
+        read_bank_word = make_read_node(
+          rd_bank_q,
+          val.rd_hdr_perr,
+          R_NODE_W'(rd_node_q),
+          val.rd_used,
+          val.rd_sync,
+          F_SYM_W'(val.rd_node_sym)
+        );
+      end
+      RD_BRANCH: begin
+        read_bank_word = make_read_branch(
+          rd_bank_q,
+          val.rd_br_perr,
+          R_NODE_W'(rd_node_q),
+          F_RESP_W'(rd_resp_q),
+          val.rd_kind,
+          F_VALUE_W'(val.rd_value)
+        );
+      end
+      RD_WEIGHT: begin
+        read_bank_word = make_read_weight(rd_bank_q, val.rd_weight_perr, F_SYM_W'(rd_sym_q),
+                                          F_WEIGHT_W'(val.rd_weight));
+      end
+      default: begin
+        read_bank_word =
+            make_read_yalpha(rd_bank_q, val.rd_yalpha_perr, F_YALPHA_W'(val.rd_yalpha));
+      end
+    endcase
+  end
+
+  always_comb begin
+    unique case (rd_item_q)
+      RD_BUDGET: read_local_word = make_read_budget(F_BUDGET_W'(budget_q));
+      RD_ROW_STAGED: read_local_word = make_read_row(1'b0, rd_row_q, F_MASK_W'(lin.rd_staged_mask));
+      RD_ROW_ACTIVE: read_local_word = make_read_row(1'b1, rd_row_q, F_MASK_W'(lin.rd_active_mask));
+      default: begin
+        read_local_word =
+            make_read_lin_k(F_INJ_W'(lin.inj_pending_bits), lin.inj_armed, lin.order_k);
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------- sequencing
@@ -224,7 +342,7 @@ module cmd_rx
   always_comb begin
     state_d  = state_q;
     rep_load = 1'b0;
-    rep_word = make_error(reject_reason, opcode);
+    rep_word = make_error(reject_reason, opcode, (opcode == OPC_EXT) ? f_sub : '0);
     unique case (state_q)
       S_IDLE: begin
         if (cmd_take) begin
@@ -237,6 +355,10 @@ module cmd_rx
             state_d = S_SWAP;
           end else if (opcode == OPC_STATUS) begin
             state_d = S_STATUS;
+          end else if (opcode == OPC_READ) begin
+            state_d = S_READ;
+          end else if (opcode == OPC_SET_LIN) begin
+            state_d = S_COMMIT;
           end
         end
       end
@@ -248,8 +370,9 @@ module cmd_rx
       S_VALIDATE: begin
         if (val.done) begin
           rep_load = 1'b1;
-          rep_word = make_validate(val.pass, val.reason, 8'(val.node), R_SUM_W'(val.weight));
-          state_d  = S_REPORT;
+          rep_word = make_validate(val.pass, val.bank, val.recheck, val.reason, R_NODE_W'(val.node),
+                                   R_SUM_W'(val.weight));
+          state_d = S_REPORT;
         end
       end
       S_SWAP: begin
@@ -262,12 +385,29 @@ module cmd_rx
         rep_word = status_word;
         state_d  = S_REPORT;
       end
+      S_READ: begin
+        // A bank item's rd_req is out in the first cycle here and rd_ack answers in the next.
+        if (!rd_of_bank_q) begin
+          rep_load = 1'b1;
+          rep_word = read_local_word;
+          state_d  = S_REPORT;
+        end else if (val.rd_ack) begin
+          rep_load = 1'b1;
+          rep_word = read_bank_word;
+          state_d  = S_REPORT;
+        end
+      end
+      S_COMMIT: begin
+        if (lin.commit_ack) begin
+          state_d = S_IDLE;
+        end
+      end
       default: state_d = S_IDLE;
     endcase
   end
 
-  // Control state. The level outputs (cmd_ready, swap_req, rep valid) are registered copies of
-  // the next state, so no unit sees a decode of the state register. cmd_ready resets high so
+  // Control state. The level outputs (cmd_ready, swap_req, commit, rep valid) are registered
+  // copies of the next state, so no unit sees a decode of the state register. cmd_ready resets high so
   // that it is high in the first cycle after reset; a word offered during reset is dropped.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -282,6 +422,10 @@ module cmd_rx
       run_sent_q <= 1'b0;
       row_wr_q <= 1'b0;
       commit_q <= 1'b0;
+      fail_clr_q <= 1'b0;
+      inj_arm_q <= 1'b0;
+      rd_req_q <= 1'b0;
+      bank_error_q <= 1'b0;
       budget_q <= '1;
     end else begin
       state_q <= state_d;
@@ -293,7 +437,16 @@ module cmd_rx
       run_start_q <= accept && opcode == OPC_RUN;
       abort_q <= accept && opcode == OPC_ABORT;
       row_wr_q <= accept && opcode == OPC_SET_LIN_ROW;
-      commit_q <= accept && opcode == OPC_SET_LIN;
+      commit_q <= state_d == S_COMMIT;
+      fail_clr_q <= accept && is_clear_fail;
+      inj_arm_q <= accept && is_lin_test;
+      rd_req_q <= accept && opcode == OPC_READ && read_of_bank;
+      // A bank error at the edge of a CLEAR_FAIL is a new one and stays visible.
+      if (bank_error_set) begin
+        bank_error_q <= 1'b1;
+      end else if (fail_clr_q) begin
+        bank_error_q <= 1'b0;
+      end
       if (accept && opcode == OPC_RUN) begin
         run_sent_q <= 1'b1;
       end else if (walk.busy) begin
@@ -326,8 +479,24 @@ module cmd_rx
       wr_weight_q <= f_weight[W_W-1:0];
       wr_yalpha_q <= f_yalpha[NRESP-1:0];
     end
+    if (accept && opcode == OPC_VALIDATE) begin
+      val_active_q <= f_active;
+    end
     if (accept && opcode == OPC_RUN) begin
       run_count_q <= f_count[RUN_W-1:0];
+      run_quiet_q <= f_quiet;
+    end
+    if (accept && is_lin_test) begin
+      inj_bits_q <= f_inj[L-1:0];
+    end
+    if (accept && opcode == OPC_READ) begin
+      rd_of_bank_q <= read_of_bank;
+      rd_item_q <= f_item;
+      rd_bank_q <= cmd_bank;
+      rd_node_q <= f_node[NODE_W-1:0];
+      rd_resp_q <= f_resp[Y_W-1:0];
+      rd_sym_q <= f_sym[X_W-1:0];
+      rd_row_q <= f_row;
     end
     if (accept && opcode == OPC_SET_LIN_ROW) begin
       row_idx_q  <= f_row;
@@ -358,11 +527,19 @@ module cmd_rx
   assign bank.swap_req = swap_req_q;
 
   assign val.start = val_start_q;
+  assign val.start_active = val_active_q;
   assign val.budget = budget_q;
+  assign val.rd_req = rd_req_q;
+  assign val.rd_bank = rd_bank_q;
+  assign val.rd_node = rd_node_q;
+  assign val.rd_resp = rd_resp_q;
+  assign val.rd_sym = rd_sym_q;
 
   assign walk.run_start = run_start_q;
   assign walk.run_count = run_count_q;
+  assign walk.run_quiet = run_quiet_q;
   assign walk.run_abort = abort_q;
+  assign walk.fail_clr = fail_clr_q;
   assign walk.budget = budget_q;
 
   assign lin.row_wr = row_wr_q;
@@ -370,6 +547,9 @@ module cmd_rx
   assign lin.row_mask = row_mask_q;
   assign lin.commit = commit_q;
   assign lin.commit_k = commit_k_q;
+  assign lin.inj_arm = inj_arm_q;
+  assign lin.inj_bits = inj_bits_q;
+  assign lin.rd_row = rd_row_q;
 
   assign rep.valid = rep_valid_q;
   assign rep.data = rep_data_q;
