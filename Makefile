@@ -198,10 +198,12 @@ formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs"; exit 1; }
 	mkdir -p $(BUILD)/formal
 	@fail=0; for job in $(FORMAL_JOBS); do \
-	  TMPDIR=/tmp timeout 1200 sby -f -d $(BUILD)/formal/$$job formal/$$job.sby \
-	    >$(BUILD)/formal/$$job.log 2>&1; \
-	  if grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$$job.log; then \
-	    echo "formal: $$job PASS ($$(grep -o 'engine_0 ([^)]*)' $(BUILD)/formal/$$job.log | head -1))"; \
+	  TMPDIR=/tmp timeout 1200 sby -f --prefix $(BUILD)/formal/$$job formal/$$job.sby \
+	    >$(BUILD)/formal/$$job.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$$job.log \
+	      && ! grep 'DONE (' $(BUILD)/formal/$$job.log | grep -qv 'DONE (PASS, rc=0)'; then \
+	    echo "formal: $$job PASS ($$(grep -o 'summary: engine_0 ([^)]*)' $(BUILD)/formal/$$job.log \
+	      | sed 's/summary: engine_0 //' | sort -u | paste -sd,))"; \
 	  else echo "formal: $$job FAILED (see $(BUILD)/formal/$$job.log)"; fail=1; fi; \
 	done; [ $$fail -eq 0 ]
 
