@@ -188,7 +188,8 @@ coverage:
 	verilator_coverage --write $(BUILD)/cov/merged.dat $(BUILD)/cov/dat/*.dat
 	verilator_coverage --annotate $(BUILD)/cov/annotate $(BUILD)/cov/merged.dat \
 	  >$(BUILD)/cov/summary.txt
-	$(PYTHON3) tb/cov_report.py $(BUILD)/cov/summary.txt $(BUILD)/cov/merged.dat doc/test_plan.rst
+	$(PYTHON3) tb/cov_report.py $(BUILD)/cov/summary.txt $(BUILD)/cov/merged.dat doc/test_plan.rst \
+	  u_twig_seq_cover
 
 # ---------------------------------------------------------------- formal
 # SymbiYosys proofs, one job per formal/<job>.sby, each unbounded (abc pdr or k-induction). A job

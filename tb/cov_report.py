@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Reads the merged Verilator coverage of `make coverage` and checks it against the targets of the
 test plan: line and branch figures of the RTL from verilator_coverage's summary, and a non-zero
-count for every cover point the plan names. Exits non-zero on a miss or on anything unreadable."""
+count for every cover point the plan names, counted in the plan's cover instance only. Exits
+non-zero on a miss or on anything unreadable."""
 import re
 import sys
 
@@ -18,8 +19,8 @@ def summary_figures(path):
     return figures
 
 
-def cover_counts(path):
-    """Sums the count of every user cover point by name over all hierarchy instances."""
+def cover_counts(path, instance):
+    """Sums the count of every user cover point of the named instance, by point name."""
     counts = {}
     for line in open(path, encoding="utf-8", errors="replace"):
         if not line.startswith("C '"):
@@ -30,7 +31,8 @@ def cover_counts(path):
             tag, separator, value = item.partition("\x02")
             if separator:
                 fields[tag] = value
-        if fields.get("page", "").startswith("v_user/"):
+        hierarchy = fields.get("h", "").split(".")
+        if fields.get("page", "").startswith("v_user/") and instance in hierarchy[:-1]:
             name = fields.get("o", "")
             counts[name] = counts.get(name, 0) + int(count)
     return counts
@@ -45,7 +47,7 @@ def plan_points(path):
 
 
 def main():
-    summary, merged, plan = sys.argv[1:4]
+    summary, merged, plan, instance = sys.argv[1:5]
     failed = False
     figures = summary_figures(summary)
     for kind in ("line", "branch"):
@@ -58,7 +60,7 @@ def main():
         print(f"coverage: RTL {kind} coverage {percent:.1f}% ({hit}/{total} points), target "
               f"{TARGET_PERCENT:.0f}%: {verdict}")
         failed |= percent < TARGET_PERCENT
-    counts = cover_counts(merged)
+    counts = cover_counts(merged, instance)
     points = plan_points(plan)
     if not points:
         print(f"coverage: no cover points found in {plan}")
@@ -67,7 +69,8 @@ def main():
     for name in missed:
         print(f"coverage: cover point {name} of the plan not hit"
               + ("" if name in counts else " (not in the database)"))
-    print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points of the plan hit")
+    print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points of the plan hit "
+          f"(instance {instance})")
     failed |= bool(missed)
     sys.exit(1 if failed else 0)
 

@@ -5,3 +5,4 @@ tb/chk/validator_chk.sv
 tb/chk/walker_chk.sv
 tb/chk/lin_chk_chk.sv
 tb/chk/res_tx_chk.sv
+tb/chk/twig_seq_cover.sv
