@@ -1007,14 +1007,38 @@ limits on SVA in mind:
   applies to an unchecked record and is used at most once;
 * legal state encodings in every unit.
 
-Two properties are to be proved by SymbiYosys on the top level:
+SymbiYosys proves the key control properties (``make formal``, one job per
+``formal/<job>.sby``; each formal checker in ``formal/`` states its
+properties as one-expression assertions, and each has a concurrent SVA
+twin in the bound checkers of ``tb/chk``, run in every simulation):
 
-1. **Bank isolation**: while an experiment is in progress, the walker's
-   read bank equals the active pointer, the pointer does not change, and no
-   write strobe reaches that bank.
-2. **Every RUN ends in a verdict**: an experiment in progress reaches its
-   verdict within NODES*(TIMEOUT_CYC+2) cycles, whatever the peers do; a
-   verdict held is taken whenever ``res_ready`` is held high.
+===========  =================================================================
+job          properties
+===========  =================================================================
+tree_bank    bank isolation at the bank: at no edge does the bank active
+             before or after it change, whatever is sent on the write port;
+             the pointer moves only at an edge where the walker is idle and
+             not starting
+walker       the bank latched at an experiment's start is the active pointer
+             and the one read until the walker is idle again; an experiment
+             leaves its running states only into its verdict; the node index
+             only rises; every experiment ends within NODES*(TIMEOUT_CYC+2)
+             cycles whatever the bank holds and the peers do, and a RUN of n
+             not cut short offers n verdicts (or a SUMMARY counting n)
+twig_seq     across units: while an experiment runs, the walker's read bank
+             is the active pointer; cmd_rx never sends a write naming the
+             active bank
+cmd_rx       no command gives two words; a word is never held when a command
+             is taken; VALIDATE, STATUS, READ and unknown opcodes answer
+             before the next command; a rejected command has no other effect
+             and its error word names its opcode
+lin_chk      one record per sample; after a commit of order k exactly the
+             first k-1 records are unchecked; no commit while a report is
+             held
+res_tx       per source, words leave res in the order taken, none lost, none
+             duplicated
+===========  =================================================================
 
-Both are also written as concurrent SVA in the checkers and run in every
-simulation.
+The walker's bound and RUN-of-n properties are proved at reduced
+parameters (NODES=4, TIMEOUT_CYC=4, RUN_W=2), the others at the defaults;
+the README gives the engines and the reason.
