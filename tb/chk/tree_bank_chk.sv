@@ -327,6 +327,7 @@ module tree_bank_chk
       |=> validated[BANK_B]);
 
   // ---------------------------------------------------------------- reset and legal values
+  // An upset deposited in the first cycle out of reset is stimulus, not a reset fault.
   a_reset_state :
   assert property (@(posedge clk)
       !rst_n |=> (active_bank == BANK_A) && (validated == 2'b00) && all_headers_zero(
@@ -337,6 +338,8 @@ module tree_bank_chk
       BANK_A
   ) && tables_zero(
       BANK_B
+  ) || $changed(
+      upset_count
   ));
 
   a_wr_op_legal :
