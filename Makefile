@@ -49,8 +49,30 @@ ls_deps = $(if $(filter top,$(1)),$(LS_RTL_FILES) $(LS_CHK_FILES) rtl/lin_solve/
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
 tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 
+# twig_seq at two further parameter sets; with the defaults they take every parameter to both
+# ends of its range (doc/spec.rst, "Parameters"). Each set builds in $(BUILD)/p_<set> with its
+# generated cases; a test's id is <set>_<bench>/<name>. A bench gets the set's values of the
+# parameters it has (res_tx has none, so its default run covers every set). A test that means
+# nothing at a set is listed with its reason in tb/set_skips.txt and reported as skipped.
+TS_SETS := narrow wide
+TS_PARAMS_narrow := X_W=1 Y_W=1 NODES=2 W_W=1 M=1 L=1 K_MAX=8 TIMEOUT_CYC=2 LABEL_W=1 RUN_W=1
+TS_PARAMS_wide := X_W=4 Y_W=4 NODES=32 W_W=8 M=8 L=8 K_MAX=1 TIMEOUT_CYC=65535 LABEL_W=8 RUN_W=8
+TS_BENCHES := top walker tree_bank validator cmd_rx lin_chk
+TS_NAMES_top := X_W Y_W NODES W_W M L K_MAX TIMEOUT_CYC LABEL_W RUN_W
+TS_NAMES_cmd_rx := X_W Y_W NODES W_W M L K_MAX LABEL_W RUN_W
+TS_NAMES_lin_chk := M L K_MAX
+TS_NAMES_walker := X_W Y_W NODES W_W LABEL_W RUN_W TIMEOUT_CYC
+TS_NAMES_tree_bank := X_W Y_W NODES W_W LABEL_W
+TS_NAMES_validator := X_W Y_W NODES W_W LABEL_W
+TS_IDS := $(foreach s,$(TS_SETS),$(foreach b,$(TS_BENCHES),$(s)_$(b)))
+TS_SKIPS := tb/set_skips.txt
+# ts_params(set, bench): the set's NAME=value pairs of the bench's parameters.
+ts_params = $(foreach p,$(TS_PARAMS_$(1)),$(if $(filter $(firstword $(subst =, ,$(p))),$(TS_NAMES_$(2))),$(p)))
+ts_genargs = $(foreach p,$(TS_PARAMS_$(1)),--$(subst =, ,$(p)))
+
 .PHONY: all lint test elab coverage formal mutants venv cases test_model pnr clean $(addprefix test_,$(TBS)) \
 	$(addprefix build_test_,$(TBS)) $(addprefix cov_,$(TBS)) $(addprefix build_cov_,$(TBS))
+.PHONY: $(addprefix test_,$(TS_IDS)) $(addprefix build_,$(TS_IDS)) $(addprefix cases_,$(TS_SETS))
 .PHONY: ls_lint ls_elab ls_test ls_syn $(addprefix test_,$(LS_IDS)) $(addprefix build_,$(LS_IDS)) \
 	$(addprefix ls_cases_,$(LS_SETS))
 
@@ -66,6 +88,10 @@ $(VENV)/.stamp: model/requirements.txt
 lint: ls_lint
 	$(VERILATOR) $(VFLAGS_LINT) -f rtl/twig_seq.f --top-module twig_seq
 	$(SLANG) --quiet -Werror -f rtl/twig_seq.f --top twig_seq
+	$(foreach s,$(TS_SETS),$(VERILATOR) $(VFLAGS_LINT) $(addprefix -G,$(TS_PARAMS_$(s))) \
+	  -f rtl/twig_seq.f --top-module twig_seq &&) true
+	$(foreach s,$(TS_SETS),$(SLANG) --quiet -Werror $(addprefix -G ,$(TS_PARAMS_$(s))) \
+	  -f rtl/twig_seq.f --top twig_seq &&) true
 	$(VERIBLE_FORMAT) --inplace --verify $(SV_SOURCES)
 
 # lin_solve at both parameter sets; Verible above already covers its files.
@@ -84,6 +110,11 @@ elab:
 	  hierarchy -check -top twig_seq; proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+	$(foreach s,$(TS_SETS),TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab_$(s).log \
+	  -p "read_slang -f rtl/twig_seq.f --top twig_seq $(addprefix -G ,$(TS_PARAMS_$(s))); \
+	  hierarchy -check -top twig_seq; proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat" &&) true
+	@echo "elab: twig_seq ($(TS_SETS)): no latch, loop, undriven or multiply driven net"
 	$(MAKE) --no-print-directory ls_elab
 
 ls_elab:
@@ -121,6 +152,32 @@ $(foreach t,$(TBS),$(eval $(call TB_RULES,$(t),cov/,$(COV_VLT) $(VFLAGS_COV),cov
 
 cases: venv
 	$(PYTHON) -m model.gen_cases $(BUILD)/cases
+
+# twig_seq benches at the other parameter sets: one build per set and bench, each run from its
+# test list with the set's skips marked (tb/run_tests.sh reports them), so the ids name the set.
+define TS_RULES
+$(BUILD)/p_$(1)/$(2)/obj/sim: $(call tb_deps,$(2)) $(call tb_dir,$(2))/files.f \
+		$$(shell cat $(call tb_dir,$(2))/files.f 2>/dev/null)
+	mkdir -p $(BUILD)/p_$(1)/$(2)
+	$(VERILATOR) $(VFLAGS_SIM) $(addprefix -G,$(call ts_params,$(1),$(2))) $(call tb_flist,$(2)) \
+	  --top-module $(call tb_top,$(2)) --Mdir $(BUILD)/p_$(1)/$(2)/obj -o sim \
+	  >$(BUILD)/p_$(1)/$(2).build.log 2>&1 || { tail -40 $(BUILD)/p_$(1)/$(2).build.log; exit 1; }
+
+build_$(1)_$(2): $(BUILD)/p_$(1)/$(2)/obj/sim
+
+test_$(1)_$(2): $(BUILD)/p_$(1)/$(2)/obj/sim $(if $(filter top,$(2)),cases_$(1))
+	mkdir -p $(BUILD)/p_$(1)/ids/$(1)_$(2)
+	awk -v set=$(1) -v bench=$(2) 'FNR == NR { if ($$$$1 == set && $$$$2 == bench) \
+	  { name = $$$$3; $$$$1 = $$$$2 = $$$$3 = ""; sub(/^ +/, ""); skip[name] = $$$$0 }; next } \
+	  ($$$$1 in skip) { print $$$$1, "skip", skip[$$$$1]; next } { print }' \
+	  $(TS_SKIPS) $(call tb_dir,$(2))/tests.txt >$(BUILD)/p_$(1)/ids/$(1)_$(2)/tests.txt
+	bash tb/run_tests.sh $(BUILD)/p_$(1)/$(2)/obj/sim $(BUILD)/p_$(1)/ids/$(1)_$(2)/tests.txt \
+	  $(BUILD)/p_$(1)/logs/$(2) $(BUILD)/results.txt $(BUILD)/p_$(1)
+endef
+$(foreach s,$(TS_SETS),$(foreach b,$(TS_BENCHES),$(eval $(call TS_RULES,$(s),$(b)))))
+
+$(addprefix cases_,$(TS_SETS)): cases_%: venv
+	$(PYTHON) -m model.gen_cases $(BUILD)/p_$*/cases $(call ts_genargs,$*)
 
 # lin_solve benches: one build per set and bench, each run from a copy of its tests.txt named
 # after the set, so the two sets' results stay apart. Every bench takes the set's cases.
@@ -161,17 +218,40 @@ test_model: venv
 	  if [ $$rc -eq 0 ]; then echo "PASS model/pytest" >>$(BUILD)/results.txt; \
 	  else echo "FAIL model/pytest" >>$(BUILD)/results.txt; fi
 
+# ---------------------------------------------------------------- soak
+# Constrained-random command soak of twig_seq at its defaults against the bench's own reference
+# (tb/soak). Its seeds run hundreds of thousands of cycles each, so its C++ is optimised. With
+# SOAK_CYCLES set every seed runs that many cycles (longer runs outside CI).
+SOAK_CYCLES ?=
+.PHONY: test_soak build_test_soak
+$(BUILD)/soak/obj/sim: $(RTL_FILES) $(CHK_FILES) rtl/twig_seq.f tb/chk/chk.f tb/soak/files.f \
+		$(shell cat tb/soak/files.f)
+	mkdir -p $(BUILD)/soak
+	$(VERILATOR) $(VFLAGS_SIM) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" -f rtl/twig_seq.f \
+	  -f tb/chk/chk.f -f tb/soak/files.f --top-module tb_twig_seq_soak --Mdir $(BUILD)/soak/obj \
+	  -o sim >$(BUILD)/soak.build.log 2>&1 || { tail -40 $(BUILD)/soak.build.log; exit 1; }
+
+build_test_soak: $(BUILD)/soak/obj/sim
+
+test_soak: $(BUILD)/soak/obj/sim
+	mkdir -p $(BUILD)/soak/ids/soak
+	sed -E '$(if $(SOAK_CYCLES),s/\+cycles=[0-9]+/+cycles=$(SOAK_CYCLES)/)' tb/soak/tests.txt \
+	  >$(BUILD)/soak/ids/soak/tests.txt
+	bash tb/run_tests.sh $(BUILD)/soak/obj/sim $(BUILD)/soak/ids/soak/tests.txt $(BUILD)/soak/logs \
+	  $(BUILD)/results.txt $(BUILD)
+
 # Every test bench runs even if an earlier one fails; the summary line decides.
 test:
 	mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(TBS))
 	rm -f $(BUILD)/results.txt
-	$(MAKE) -k -j4 test_model $(addprefix test_,$(TBS)) $(addprefix test_,$(LS_IDS)) || true
+	$(MAKE) -k -j4 test_model $(addprefix test_,$(TBS)) $(addprefix test_,$(TS_IDS)) \
+	  $(addprefix test_,$(LS_IDS)) test_soak || true
 	@test -s $(BUILD)/results.txt || { echo "test: no results"; exit 1; }
 	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt); \
-	  kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/results.txt); \
-	  missing=0; for t in model $(TBS) $(LS_IDS); do grep -q " $$t/" $(BUILD)/results.txt \
+	  kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/results.txt); skip=$$(grep -c '^SKIP ' $(BUILD)/results.txt); \
+	  missing=0; for t in model $(TBS) $(TS_IDS) $(LS_IDS) soak; do grep -q " $$t/" $(BUILD)/results.txt \
 	    || { echo "test: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
-	  echo "$$pass passed, $$((fail+missing)) failed, $$kfail known failing (tests/known_failing.txt)"; \
+	  echo "$$pass passed, $$((fail+missing)) failed, $$skip skipped (tb/set_skips.txt), $$kfail known failing (tests/known_failing.txt)"; \
 	  [ $$fail -eq 0 ] && [ $$missing -eq 0 ]
 
 # ---------------------------------------------------------------- coverage

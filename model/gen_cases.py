@@ -1,7 +1,11 @@
 """Writes the top-level case files (tb/README.rst, "Top-level case files") with the expected result
-words from the model: python -m model.gen_cases OUTDIR. Deterministic: every random choice comes
-from a fixed seed."""
+words from the model: python -m model.gen_cases OUTDIR [--X_W 1 --NODES 2 ...]. Without parameter
+options it writes every case for the default parameters; at another parameter set it writes the
+cases that are built from the parameters (the param_* cases), as the others encode the default
+widths. Deterministic: every random choice comes from a fixed seed."""
 
+import argparse
+import dataclasses
 import sys
 from pathlib import Path
 
@@ -190,7 +194,7 @@ def path_tree(symbols, weights, label=1, sync=False, yalpha=(0, 1, 2, 3), branch
     nodes = []
     for index, symbol in enumerate(symbols):
         value = (LEAF, label) if index == len(symbols) - 1 else (CHILD, index + 1)
-        branches = [(NONE, 0)] * 4
+        branches = [(NONE, 0)] * PARAMS.branches
         branches[0 if sync else branch] = value
         nodes.append(Node(symbol, sync, branches))
     return StoredTree(nodes, list(weights), set(yalpha))
@@ -1297,6 +1301,390 @@ def case_random_release(index):
     case.status(lin["alarm"], lin["count"])
     return case
 
+# ---------------------------------------------------------------- cases built from the parameters
+# These run at every parameter set, the defaults included: each symbol, response, node, weight,
+# label, order and count is drawn from the set's ranges, up to the top of each, and each RANGE
+# edge the command fields can encode at the set is sent.
+def _top(width):
+    return 2**width - 1
+
+
+def _top_symbol():
+    return _top(PARAMS.X_W)
+
+
+def _top_response():
+    return PARAMS.branches - 1
+
+
+def _machine(rng, n_states):
+    """A random machine over every input symbol and output value of the set."""
+    return mealy.random_mealy(rng, n_states, 2**PARAMS.X_W, PARAMS.branches)
+
+
+def _fit_labels(tree):
+    """Leaf labels name states 1..n; where the label width cannot hold n they name the state
+    0..n-1, and failing that the state modulo 2^LABEL_W (the verdicts still come from the model)."""
+    labels = [v for node in tree.nodes for kind, v in node.branches if kind == LEAF]
+    top = _top(PARAMS.LABEL_W)
+    if not labels or max(labels) <= top:
+        return tree
+    shift = 1 if max(labels) - 1 <= top else 0
+    for node in tree.nodes:
+        node.branches = [(kind, ((v - shift) & top) if kind == LEAF else v)
+                         for kind, v in node.branches]
+    return tree
+
+
+def _set_tree(rng, machine, weights, legal):
+    """An adaptive diagnostic or homing tree of the machine within NODES, else a random one."""
+    states = list(range(machine.n_states))
+    for kind in ("diag", "homing"):
+        tree = trees.adaptive_tree(machine, states, weights, kind, n_branches=PARAMS.branches,
+                                   max_nodes=PARAMS.NODES)
+        if tree is not None:
+            return _fit_labels(tree), f"adaptive {kind} tree"
+    tree = trees.random_tree(rng, weights, legal, max_nodes=PARAMS.NODES,
+                             n_branches=PARAMS.branches, labels=_top(PARAMS.LABEL_W))
+    return tree, "random valid tree"
+
+
+def _two_node_tree():
+    """Root x = top symbol; the top response leads to node NODES-1 (x = 0), every response of
+    which is LEAF top label; the root's other responses are LEAF 0. Weights: the top symbol the
+    top weight, symbol 0 weight 1 (the same symbol at X_W... = 0 only if the top is 0)."""
+    p = PARAMS
+    last = p.NODES - 1
+    top_label = _top(p.LABEL_W)
+    nodes = [None] * p.NODES
+    root = [(LEAF, 0)] * p.branches
+    root[_top_response()] = (CHILD, last)
+    nodes[0] = Node(_top_symbol(), False, root)
+    nodes[last] = Node(0, False, [(LEAF, top_label)] * p.branches)
+    weights = [1] * 2**p.X_W
+    weights[_top_symbol()] = _top(p.W_W)
+    return StoredTree(nodes, weights, set(range(p.branches)))
+
+
+def case_param_ranges():
+    p = PARAMS
+    case = Case("param_ranges", "every command field at the top of its range and one above")
+    case.comment(f"parameters {dataclasses.asdict(p)}; SUM_W {p.SUM_W}, VAL_W {p.VAL_W}")
+    case.table(single_state_machine(2**p.X_W, p.branches, _top_response()))
+    b = enc.BANK_B
+    top_x, top_w, top_y, top_node = _top_symbol(), _top(p.W_W), _top_response(), p.NODES - 1
+    top_label, top_count, top_budget = _top(p.LABEL_W), _top(p.RUN_W), _top(p.SUM_W)
+
+    def over(condition, word, note, why):
+        if condition:
+            case.cmd(word, note + ": RANGE")
+        else:
+            case.comment(f"{note}: not encodable, {why}")
+
+    case.comment("SET_WEIGHT: top symbol and weight, read back; one above each")
+    case.cmd(enc.set_weight(b, top_x, top_w), f"SET_WEIGHT B x={top_x} w={top_w}")
+    case.read(enc.RD_WEIGHT, bank=b, symbol=top_x)
+    case.cmd(enc.set_weight(b, 0, 1), "SET_WEIGHT B x=0 w=1")
+    over(p.X_W < 4, 0x28000000 | (top_x + 1) << 8 | 1, f"SET_WEIGHT x={top_x + 1}", "x is 4 bits")
+    over(p.W_W < 8, 0x28000000 | top_x << 8 | (top_w + 1) & 0xFF, f"SET_WEIGHT w={top_w + 1}",
+         "w is 8 bits")
+    case.comment("SET_YALPHA: every response legal; the bit above the top response")
+    case.cmd(enc.set_yalpha(b, _top(p.branches)), "SET_YALPHA B all")
+    case.read(enc.RD_YALPHA, bank=b)
+    over(p.Y_W < 4, 0x38000000 | 1 << p.branches, f"SET_YALPHA bit {p.branches}",
+         "the set is 16 bits")
+    case.comment("WR_NODE and WR_BRANCH at the top node, symbol, response and label")
+    case.cmd(enc.wr_node(b, top_node, 0), f"WR_NODE B node={top_node} x=0")
+    case.cmd(enc.wr_branch(b, top_node, top_y, LEAF, top_label),
+             f"WR_BRANCH B node={top_node} y={top_y} LEAF {top_label}")
+    case.read(enc.RD_NODE, bank=b, node=top_node)
+    case.read(enc.RD_BRANCH, bank=b, node=top_node, response=top_y)
+    for response in range(p.branches):
+        if response != top_y:
+            case.cmd(enc.wr_branch(b, top_node, response, LEAF, top_label))
+    case.cmd(enc.wr_node(b, 0, top_x), f"WR_NODE B node=0 x={top_x}")
+    for response in range(p.branches):
+        case.cmd(enc.wr_branch(b, 0, response, *((CHILD, top_node) if response == top_y
+                                                 else (LEAF, 0))))
+    case.read(enc.RD_NODE, bank=b, node=0)
+    case.read(enc.RD_BRANCH, bank=b, node=0, response=top_y)
+    over(p.NODES < 32, 0x48000000 | p.NODES << 16, f"WR_NODE node={p.NODES}", "node is 5 bits")
+    over(p.X_W < 4, 0x48000000 | (top_x + 1) << 8, f"WR_NODE x={top_x + 1}", "x is 4 bits")
+    over(p.NODES < 32, 0x58000000 | p.NODES << 16 | LEAF << 8, f"WR_BRANCH node={p.NODES}",
+         "node is 5 bits")
+    over(p.Y_W < 4, 0x58000000 | (top_y + 1) << 12 | LEAF << 8, f"WR_BRANCH y={top_y + 1}",
+         "y is 4 bits")
+    case.cmd(0x58000000 | CHILD << 8 | p.NODES, f"WR_BRANCH CHILD {p.NODES}: RANGE")
+    case.cmd(0x58000000 | CHILD << 8 | 0xFF, "WR_BRANCH CHILD 255: RANGE")
+    over(p.LABEL_W < 8, 0x58000000 | LEAF << 8 | (top_label + 1) & 0xFF,
+         f"WR_BRANCH LEAF {top_label + 1}", "value is 8 bits")
+    case.cmd(0x58000300, "WR_BRANCH kind 3: RANGE")
+    case.comment("READ of fields one above their range")
+    over(p.NODES < 32, enc.read(enc.RD_NODE, b, p.NODES) if p.NODES < 32 else 0,
+         f"READ NODE node={p.NODES}", "node is 5 bits")
+    over(p.Y_W < 4, enc.read(enc.RD_BRANCH, b, 0, top_y + 1) if p.Y_W < 4 else 0,
+         f"READ BRANCH y={top_y + 1}", "y is 4 bits")
+    over(p.X_W < 4, enc.read(enc.RD_WEIGHT, b, symbol=top_x + 1) if p.X_W < 4 else 0,
+         f"READ WEIGHT x={top_x + 1}", "x is 4 bits")
+    over(p.L < 8, enc.read(enc.RD_ROW_STAGED, row=p.L) if p.L < 8 else 0,
+         f"READ ROW_STAGED row={p.L}", "row is 3 bits")
+    case.comment("the tree: root (top symbol, top weight), top response to node NODES-1, LEAF top")
+    replies = case.cmd(enc.validate(), "VALIDATE")
+    assert replies[0] >> 26 & 1, "the edge tree does not validate"
+    case.cmd(enc.swap(), "SWAP")
+    case.comment("RUN at the top count, shown and quiet; one above the top count and 0")
+    case.run(top_count)
+    case.drain()
+    case.cmd(enc.run(top_count, quiet=True), f"RUN {top_count} quiet")
+    case.drain()
+    over(p.RUN_W < 8, enc.run(top_count + 1) if p.RUN_W < 8 else 0, f"RUN {top_count + 1}",
+         "n is 8 bits")
+    case.cmd(enc.run(0), "RUN 0: RANGE")
+    case.comment("SET_BUDGET: the top of SUM_W, read back; one above")
+    case.cmd(enc.set_budget(top_budget), f"SET_BUDGET {top_budget}")
+    case.read(enc.RD_BUDGET)
+    over(p.SUM_W < 16, enc.set_budget(top_budget + 1) if p.SUM_W < 16 else 0,
+         f"SET_BUDGET {top_budget + 1}", "b is 16 bits")
+    case.comment("SET_LIN_ROW: the top row and mask bit, read back; one above each")
+    top_bit = p.M * p.K_MAX - 1
+    masks = [0] * p.L
+    masks[p.L - 1] = 1 << top_bit
+    case.cmd(enc.set_lin_row(p.L - 1, masks[-1]), f"SET_LIN_ROW {p.L - 1} bit {top_bit}")
+    case.read(enc.RD_ROW_STAGED, row=p.L - 1)
+    over(p.L < 8, enc.set_lin_row(p.L, 1) if p.L < 8 else 0, f"SET_LIN_ROW row {p.L}",
+         "row is 3 bits")
+    over(top_bit < 23, enc.set_lin_row(0, 1 << (top_bit + 1)) if top_bit < 23 else 0,
+         f"SET_LIN_ROW mask bit {top_bit + 1}", "the mask is 24 bits")
+    case.comment("SET_LIN at K_MAX, read back; K_MAX + 1 and 15")
+    set_lin(case, masks, p.K_MAX)
+    case.read(enc.RD_LIN_K)
+    case.read(enc.RD_ROW_ACTIVE, row=p.L - 1)
+    case.cmd(enc.set_lin(p.K_MAX + 1), f"SET_LIN k={p.K_MAX + 1}: RANGE")
+    case.cmd(enc.set_lin(15), "SET_LIN k=15: RANGE")
+    case.comment("LIN_TEST: the top input bit and all of them; bit L and 0")
+    case.cmd(enc.lin_test(1 << (p.L - 1)), f"LIN_TEST bit {p.L - 1}")
+    case.read(enc.RD_LIN_K)
+    case.cmd(enc.lin_test(_top(p.L)), "LIN_TEST all bits")
+    case.read(enc.RD_LIN_K)
+    over(p.L < 8, enc.lin_test(1 << p.L) if p.L < 8 else 0, f"LIN_TEST bit {p.L}",
+         "bits is 8 bits")
+    case.cmd(enc.lin_test(0), "LIN_TEST 0: RANGE")
+    set_lin(case, masks, 0)
+    case.read(enc.RD_LIN_K)
+    case.status()
+    return case
+
+
+def case_param_trees(index):
+    rng = np.random.default_rng(7000 + index)
+    p = PARAMS
+    case = Case(f"param_trees_{index}", "random machines over every symbol and response, trees "
+                "within NODES, weights and labels up to the top")
+    # Random stalls and latencies where the timeout leaves room for them (the model's outcome
+    # must not depend on the exact cycle).
+    slow = p.TIMEOUT_CYC > 80
+    for machine_index in range(3):
+        machine = _machine(rng, int(rng.integers(2, 5)))
+        weights = [int(w) for w in rng.integers(1, _top(p.W_W) + 1, 2**p.X_W)]
+        weights[int(rng.integers(0, 2**p.X_W))] = _top(p.W_W)
+        legal = machine.output_alphabet()
+        if machine_index == 2 and len(legal) > 1:
+            legal = legal[:-1]  # the missing response gives ILLEGAL_Y
+            tree = trees.random_tree(rng, weights, legal, max_nodes=p.NODES,
+                                     n_branches=p.branches, labels=_top(p.LABEL_W))
+            note = "random valid tree, one response left out of the alphabet"
+        else:
+            tree, note = _set_tree(rng, machine, weights, legal)
+        case.comment(f"machine {machine_index}: {machine.n_states} states; {note}, "
+                     f"{sum(1 for n in tree.nodes if n is not None)} nodes")
+        case.table(machine)
+        case.load(tree, note=note)
+        for _ in range(3):
+            if slow:
+                case.xstall(int(rng.integers(0, 31)))
+                low = int(rng.integers(1, 6))
+                case.latency(low, int(rng.integers(low, 6)))
+            case.resstall(int(rng.integers(0, 31)))
+            case.init(int(rng.integers(0, machine.n_states)))
+            count = int(rng.integers(1, _top(p.RUN_W) + 1))
+            if rng.random() < 0.3:
+                case.drain()
+                case.cmd(enc.run(count, quiet=True), f"RUN {count} quiet")
+            else:
+                case.run(count)
+    case.xstall(0)
+    case.latency(1)
+    case.resstall(0)
+    case.status()
+    return case
+
+
+def case_param_paths():
+    p = PARAMS
+    case = Case("param_paths", "chains of 1..NODES nodes at the top weight: 2L+4, the heaviest "
+                "path against the budget, the timeout boundary")
+    case.table(single_state_machine(2**p.X_W, p.branches, _top_response()))
+    top_w, top_budget = _top(p.W_W), _top(p.SUM_W)
+    weights = [max(1, top_w - x) for x in range(2**p.X_W)]
+    weights[_top_symbol()] = top_w
+    case.comment(f"timeout boundary: response at t = TIMEOUT_CYC = {p.TIMEOUT_CYC} in time, one "
+                 "cycle later TIMEOUT (the late response is stray); x never taken; mute")
+    one = path_tree([_top_symbol()], weights, label=_top(p.LABEL_W), yalpha=range(p.branches),
+                    branch=_top_response())
+    case.load(one, note="one node")
+    case.latency(p.TIMEOUT_CYC - 1)
+    case.run(1)
+    case.latency(p.TIMEOUT_CYC)
+    case.run(1)
+    case.status()
+    case.latency(1)
+    case.xstall(100)
+    case.run(1)
+    case.drain()
+    case.xstall(0)
+    case.mute(1)
+    case.run(1)
+    case.status()
+    case.comment("from here on every experiment is timed against 2L+4 (latency_check)")
+    case.latency(1, 1)
+    case.xstall(0)
+    case.resstall(0)
+    case.raw("latency_check")
+    lengths = sorted({1, 2, 3, p.NODES // 2, p.NODES - 1, p.NODES} & set(range(1, p.NODES + 1)))
+    for length in lengths:
+        symbols = [_top_symbol() if i % 2 == 0 else i % 2**p.X_W for i in range(length)]
+        chain = path_tree(symbols, weights, label=length & _top(p.LABEL_W),
+                          sync=length % 2 == 1, yalpha=range(p.branches), branch=_top_response())
+        case.load(chain, note=f"L = {length}, weight {chain.heaviest_path()}")
+        case.run(1)
+        case.drain()
+        case.cmd(enc.run(1, quiet=True), "RUN 1 quiet")
+        case.cmd(enc.set_budget(chain.heaviest_path() - 1), "SET_BUDGET path - 1")
+        case.run(1)
+        case.cmd(enc.set_budget(top_budget), f"SET_BUDGET {top_budget}")
+    case.comment(f"the heaviest path the parameters allow: {p.NODES} x {top_w} within "
+                 f"2^SUM_W - 1 = {top_budget}")
+    heaviest = path_tree([_top_symbol()] * p.NODES, weights, label=_top(p.LABEL_W), sync=True,
+                         yalpha=range(p.branches))
+    assert heaviest.heaviest_path() == p.NODES * top_w <= top_budget
+    case.cmd(enc.set_budget(p.NODES * top_w), "SET_BUDGET = the heaviest path")
+    case.load(heaviest, note=f"{p.NODES} sync nodes of weight {top_w}")
+    case.run(1)
+    case.cmd(enc.set_budget(p.NODES * top_w - 1), "SET_BUDGET heaviest path - 1")
+    case.run(1)
+    case.cmd(enc.set_budget(0), "SET_BUDGET 0: BUDGET at the root")
+    case.run(1)
+    case.cmd(enc.set_budget(top_budget), f"SET_BUDGET {top_budget}")
+    return case
+
+
+def _automaton(rng, order):
+    """A linear block of M outputs and L inputs whose order is exactly `order`: a random one
+    where one turns up, else a delay of order-1 samples on each input (M >= L) or, for order 1, a
+    block whose outputs read the inputs through an invertible D and see no state."""
+    p = PARAMS
+    for _ in range(300):
+        n = int(rng.integers(max(1, order - 1), order + 3))
+        a, b = rng.integers(0, 2, (n, n)), rng.integers(0, 2, (n, p.L))
+        c, d = rng.integers(0, 2, (p.M, n)), rng.integers(0, 2, (p.M, p.L))
+        if order == 1 and rng.random() < 0.5:
+            c = np.zeros_like(c)
+        automaton = linear.LinearAutomaton(a, b, c, d)
+        if automaton.order(order) == order:
+            return automaton
+    assert p.M >= p.L and order >= 2, "no automaton of this order"
+    delay = order - 1
+    n = delay * p.L
+    a, b = np.zeros((n, n), dtype=np.int64), np.zeros((n, p.L), dtype=np.int64)
+    c, d = np.zeros((p.M, n), dtype=np.int64), np.zeros((p.M, p.L), dtype=np.int64)
+    for i in range(p.L):
+        b[i * delay, i] = 1
+        for stage in range(1, delay):
+            a[i * delay + stage, i * delay + stage - 1] = 1
+        c[i, i * delay + delay - 1] = 1
+    automaton = linear.LinearAutomaton(a, b, c, d)
+    assert automaton.order(order) == order
+    return automaton
+
+
+def case_param_lin(index):
+    rng = np.random.default_rng(7100 + index)
+    p = PARAMS
+    case = Case(f"param_lin_{index}", "linear blocks of M outputs and L inputs at orders 1..K_MAX, "
+                "faults, the self-test on the top input bit")
+    orders = list(range(1, p.K_MAX + 1)) if index == 1 else [p.K_MAX, 1, p.K_MAX]
+    for order in orders:
+        automaton = _automaton(rng, order)
+        masks = linear.rows_to_masks(automaton.reconstruction(order), p.M)
+        case.comment(f"order {order}, n = {automaton.n}, rows {[hex(m) for m in masks]}")
+        lin_directives(case, automaton)
+        case.raw("linstate " + "".join(str(int(v)) for v in rng.integers(0, 2, automaton.n)))
+        set_lin(case, masks, order)
+        case.raw(f"linrun {int(rng.integers(100, 300))} {int(rng.integers(0, 30))}")
+        set_lin(case, masks, order)
+        for sample in sorted(rng.choice(np.arange(order, 200), 2, replace=False)):
+            case.raw(f"linfault {int(sample)} {int(rng.integers(1, 2**p.M)):X}")
+        case.raw(f"linrun 220 {int(rng.integers(0, 30))}")
+        set_lin(case, masks, order)
+        case.cmd(enc.lin_test(1 << (p.L - 1)), f"LIN_TEST bit {p.L - 1}")
+        case.raw(f"linrun 40 {0 if order % 2 else 20}")
+        case.seq.lin_injection_used()
+        case.read(enc.RD_LIN_K)
+        case.status(lin_alarm=True)
+    return case
+
+
+def case_param_storage():
+    p = PARAMS
+    case = Case("param_storage", "upsets of the top bit of every stored field, met by the walker "
+                "and by VALIDATE")
+    case.table(single_state_machine(2**p.X_W, p.branches, _top_response()))
+    tree = _two_node_tree()
+    last, top_y = p.NODES - 1, _top_response()
+    upsets = [
+        ("node_sym", (0,), p.X_W - 1, "root symbol, top bit"),
+        ("node_sym", (last,), p.X_W - 1, f"node {last} symbol, top bit"),
+        ("branch_value", (0, top_y), p.VAL_W - 1, "root's taken branch, top value bit"),
+        ("branch_kind", (last, top_y), 1, f"node {last} taken branch, kind bit 1"),
+        ("sym_weight", (_top_symbol(),), p.W_W - 1, "top symbol's weight, top bit"),
+        ("yalpha", (), p.branches - 1, "alphabet, top response"),
+        ("node_hdr_par", (last,), 0, f"node {last} header parity"),
+    ]
+    for array, indices, bit, note in upsets:
+        case.load(tree, note="two nodes")
+        case.upset(array, case.seq.active, indices, bit, note)
+        case.run(1)
+        _fault_effects(case)
+    case.comment("the same upsets in the shadow bank, found by VALIDATE")
+    case.load(tree, note="active tree")
+    for array, indices, bit, note in upsets + [("node_hdr_par", (last - 1,), 0, "unused node")]:
+        if last - 1 == 0 and note == "unused node":
+            continue
+        case.load(tree, swap=False, note="shadow copy")
+        case.upset(array, 1 - case.seq.active, indices, bit, note)
+        case.cmd(enc.validate(), "VALIDATE shadow")
+        case.status()
+        case.clear_fail()
+    if 2**p.VAL_W > p.NODES:
+        case.comment(f"a CHILD at or above NODES (value bit {p.VAL_W - 1} and the slot's parity"
+                     " flipped, so the parity holds): NO_MATCH at the root, BAD_CHILD")
+        case.load(tree, note="two nodes")
+        case.upset("branch_value", case.seq.active, (0, top_y), p.VAL_W - 1, "value bit")
+        case.upset("branch_par", case.seq.active, (0, top_y), 0, "and its parity")
+        case.run(1)
+        case.cmd(enc.validate(active=True), "VALIDATE active: BAD_CHILD")
+        case.status()
+        case.clear_fail()
+    else:
+        case.comment(f"a CHILD at or above NODES cannot be stored: 2^VAL_W = {2**p.VAL_W}")
+    return case
+
+
+PARAM_CASES = [
+    case_param_ranges, lambda: case_param_trees(1), lambda: case_param_trees(2),
+    case_param_paths, lambda: case_param_lin(1), lambda: case_param_lin(2), case_param_storage,
+]
+
 CASES = [
     case_t11_sync, case_t11_homing, case_t11_diag,
     lambda: case_random_trees(1), lambda: case_random_trees(2), lambda: case_random_trees(3),
@@ -1311,10 +1699,44 @@ CASES = [
 ]
 
 
+# The default cases that also hold at a set whose every field is at least as wide as at the
+# defaults (X_W, Y_W, NODES, W_W, LABEL_W, RUN_W, TIMEOUT_CYC): no lin_chk rows or order, no
+# RANGE edge of the default widths.
+WIDER = ("X_W", "Y_W", "NODES", "W_W", "LABEL_W", "RUN_W", "TIMEOUT_CYC")
+WIDE_CASES = [
+    case_t11_sync, case_t11_homing, case_t11_diag,
+    lambda: case_random_trees(1), lambda: case_random_trees(2), lambda: case_random_trees(3),
+    case_run_repeat, case_swap_during_run, case_budget_edges, case_timeout_edges, case_faults,
+    case_latency_sweep, case_reset_midrun, case_storage_walker, case_storage_validate,
+    case_storage_recheck, case_quiet_run,
+]
+
+
+def parse(argv):
+    parser = argparse.ArgumentParser(prog="python -m model.gen_cases")
+    parser.add_argument("outdir", nargs="?", default="cases")
+    for field in dataclasses.fields(Params):
+        parser.add_argument(f"--{field.name}", type=int, default=field.default)
+    return parser.parse_args(argv)
+
+
 def main(argv):
-    outdir = Path(argv[1] if len(argv) > 1 else "cases")
+    global PARAMS, MAX_WEIGHT
+    args = parse(argv[1:])
+    PARAMS = Params(**{f.name: getattr(args, f.name) for f in dataclasses.fields(Params)})
+    MAX_WEIGHT = 2**PARAMS.W_W - 1
+    outdir = Path(args.outdir)
     outdir.mkdir(parents=True, exist_ok=True)
-    for make in CASES:
+    if PARAMS == Params():
+        makers = CASES
+    elif all(getattr(PARAMS, name) >= getattr(Params(), name) for name in WIDER) and (
+            PARAMS.K_MAX, PARAMS.M, PARAMS.L) != (Params().K_MAX, Params().M, Params().L):
+        # Every field at least as wide as at the defaults: the cases that use no lin_chk
+        # configuration and no default-width RANGE edge hold there too (tb/set_skips.txt).
+        makers = WIDE_CASES
+    else:
+        makers = []
+    for make in makers + PARAM_CASES:
         case = make()
         (outdir / f"{case.name}.case").write_text(case.text())
         print(f"{case.name}: {sum(1 for l in case.text().splitlines() if l.startswith('expect'))}"

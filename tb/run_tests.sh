@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Runs every line "<name> <seed> <plusargs...>" of a test list against one simulator binary.
 # A test passes only on exit status 0 with a "TEST PASSED" line; anything else is a failure.
-# With COVERAGE_DIR set, each test also writes its coverage database there.
+# A line "<name> skip <reason>" is a test that means nothing at this parameter set: it is reported
+# as skipped with its reason. With COVERAGE_DIR set, each test also writes its coverage database
+# there.
 set -u
 bin=$1 list=$2 logdir=$3 results=$4 build=$5
 known=tests/known_failing.txt
@@ -10,6 +12,11 @@ while read -r name seed args; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   id="$(basename "$(dirname "$list")")/$name"
   log="$logdir/$name.log"
+  if [[ "$seed" == skip ]]; then
+    echo "SKIP $id ($args)"
+    echo "SKIP $id" >>"$results"
+    continue
+  fi
   args=${args//@BUILD@/$build}
   if [[ -n "${COVERAGE_DIR:-}" ]]; then
     args="$args +verilator+coverage+file+$COVERAGE_DIR/${id//\//_}.dat"

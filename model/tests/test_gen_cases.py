@@ -10,7 +10,9 @@ NAMES = ["t11_sync", "t11_homing", "t11_diag", "random_trees_1", "random_trees_2
          "timeout_edges", "faults", "latency_sweep", "lin_example", "lin_random_1",
          "lin_random_2", "lin_setlin", "reset_midrun", "customer_example", "storage_walker",
          "storage_validate", "storage_recheck", "readback", "quiet_run", "lin_selftest",
-         "random_release_1", "random_release_2", "random_release_3", "random_release_4"]
+         "random_release_1", "random_release_2", "random_release_3", "random_release_4",
+         "param_ranges", "param_trees_1", "param_trees_2", "param_paths", "param_lin_1",
+         "param_lin_2", "param_storage"]
 DIRECTIVES = {"table", "t", "init", "latency", "xstall", "resstall", "mute", "illegal", "cmd",
               "expect", "wait", "drain", "latency_check", "reset", "linsys", "A", "B", "C", "D",
               "linstate", "lin_rows", "linrun", "linseq", "linfault", "end", "upset", "fail",

@@ -1,22 +1,65 @@
 // tb_common_pkg: widths, the per-cycle pin sample and result-word helpers of the top-level bench.
-// The widths are twig_seq's defaults: the bench instances the design with default parameters.
+// Storage is sized for the widest value of every parameter range; cfg holds the values the
+// bench top instances the design with (its parameters), set before any class is built.
 package tb_common_pkg;
   import twig_seq_pkg::*;
 
-  localparam int X_W = 2;
-  localparam int Y_W = 2;
-  localparam int NODES = 32;
-  localparam int M = 4;
-  localparam int L = 2;
-  localparam int K_MAX = 4;
-  localparam int TIMEOUT_CYC = 256;
-  localparam int W_W = 4;
-  localparam int LABEL_W = 5;
-  localparam int NODE_W = 5;
-  localparam int VAL_W = 5;
+  localparam int X_W_MAX = 4;
+  localparam int Y_W_MAX = 4;
+  localparam int NODES_MAX = 32;
+  localparam int M_MAX = 8;
+  localparam int L_MAX = 8;
+  localparam int WIN_BITS_MAX = 24;  // M*K_MAX, limited by the SET_LIN_ROW mask field
   localparam int NUM_BANKS = 2;
-  localparam int NUM_RESP = 1 << Y_W;
-  localparam int NUM_SYM = 1 << X_W;
+
+  // The design's parameters and the widths derived from them (doc/spec.rst, "Parameters").
+  typedef struct {
+    int x_w;
+    int y_w;
+    int nodes;
+    int w_w;
+    int m;
+    int l;
+    int k_max;
+    int timeout_cyc;
+    int label_w;
+    int run_w;
+    int node_w;
+    int val_w;
+    int num_resp;
+    int num_sym;
+    int win_bits;
+  } tb_cfg_t;
+
+  tb_cfg_t cfg;
+
+  function automatic void set_cfg(int x_w, int y_w, int nodes, int w_w, int m, int l, int k_max,
+                                  int timeout_cyc, int label_w, int run_w);
+    cfg.x_w = x_w;
+    cfg.y_w = y_w;
+    cfg.nodes = nodes;
+    cfg.w_w = w_w;
+    cfg.m = m;
+    cfg.l = l;
+    cfg.k_max = k_max;
+    cfg.timeout_cyc = timeout_cyc;
+    cfg.label_w = label_w;
+    cfg.run_w = run_w;
+    cfg.node_w = $clog2(nodes);
+    cfg.val_w = (cfg.node_w > label_w) ? cfg.node_w : label_w;
+    cfg.num_resp = 1 << y_w;
+    cfg.num_sym = 1 << x_w;
+    cfg.win_bits = m * k_max;
+  endfunction
+
+  // All-ones masks of the actual widths of L and M.
+  function automatic logic [L_MAX-1:0] l_mask();
+    return L_MAX'((1 << cfg.l) - 1);
+  endfunction
+
+  function automatic logic [M_MAX-1:0] m_mask();
+    return M_MAX'((1 << cfg.m) - 1);
+  endfunction
 
   // Result sources, in the order of res_tx's round robin.
   localparam int SRC_CMD = 0;
@@ -36,15 +79,15 @@ package tb_common_pkg;
     logic [31:0] res_data;
     logic x_valid;
     logic x_ready;
-    logic [X_W-1:0] x_data;
+    logic [X_W_MAX-1:0] x_data;
     logic y_valid;
     logic y_ready;
-    logic [Y_W-1:0] y_data;
+    logic [Y_W_MAX-1:0] y_data;
     logic lin_valid;
-    logic [L-1:0] lin_u;
-    logic [M-1:0] lin_y;
+    logic [L_MAX-1:0] lin_u;
+    logic [M_MAX-1:0] lin_y;
     logic lin_rec_valid;
-    logic [L-1:0] lin_rec_u;
+    logic [L_MAX-1:0] lin_rec_u;
     logic lin_rec_checked;
     logic lin_rec_mismatch;
     logic lin_alarm;

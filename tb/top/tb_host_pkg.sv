@@ -12,8 +12,9 @@ package tb_host_pkg;
   import tb_res_monitor_pkg::*;
   import tb_port_checker_pkg::*;
 
-  // Longest a single wait (cmd_ready, wait, drain) may take before the bench gives up.
-  localparam int WAIT_LIMIT = 200_000;
+  // Longest a single wait (cmd_ready, wait, drain) may take before the bench gives up, beyond
+  // the longest experiment the parameters allow (every node at its timeout).
+  localparam int WAIT_MARGIN = 200_000;
   localparam int DRAIN_TAIL = 50;
 
   // Shared per-cycle view: the rising edge that ends a cycle triggers `tick` once every
@@ -44,7 +45,7 @@ package tb_host_pkg;
     bit lin_background;
     bit response_sync;
     longint unsigned response_cycle;
-    logic [M-1:0] lin_faults[int];
+    logic [M_MAX-1:0] lin_faults[int];
 
     function new(virtual tb_twig_seq_if vif, tb_sync sync, tb_scoreboard sb, tb_target target,
                  tb_lin_block lin, tb_lin_recon recon, tb_res_monitor monitor, tb_res_order order,
@@ -122,16 +123,20 @@ package tb_host_pkg;
     endfunction
 
     // ------------------------------------------------------------ waiting
+    function int unsigned wait_limit();
+      return WAIT_MARGIN + cfg.nodes * (cfg.timeout_cyc + 2);
+    endfunction
+
     task automatic wait_until_done(string what, ref int unsigned cycles);
       cycles++;
-      if (cycles > WAIT_LIMIT)
+      if (cycles > wait_limit())
         $fatal(
             1,
             "%s:%0d: %s did not complete within %0d cycles (%s, busy=%0d cmd_ready=%0d)",
             case_path,
             line_no,
             what,
-            WAIT_LIMIT,
+            wait_limit(),
             sb.pending_str(),
             sync.pins.busy,
             sync.pins.cmd_ready
@@ -191,8 +196,8 @@ package tb_host_pkg;
     endtask
 
     // ------------------------------------------------------------ linear block
-    task automatic drive_sample(logic [L-1:0] u, int index);
-      logic [M-1:0] y;
+    task automatic drive_sample(logic [L_MAX-1:0] u, int index);
+      logic [M_MAX-1:0] y;
       y = lin.output_for(u);
       if (lin_faults.exists(index)) y ^= lin_faults[index];
       vif.lin_valid <= 1'b1;
@@ -204,8 +209,8 @@ package tb_host_pkg;
 
     task automatic lin_idle();
       vif.lin_valid <= 1'b0;
-      vif.lin_u <= L'($urandom);
-      vif.lin_y <= M'($urandom);
+      vif.lin_u <= L_MAX'($urandom) & l_mask();
+      vif.lin_y <= M_MAX'($urandom) & m_mask();
     endtask
 
     task automatic lin_run(int samples, int gap_percent);
@@ -217,7 +222,7 @@ package tb_host_pkg;
           lin_idle();
           next_cycle();
         end
-        drive_sample(L'($urandom), index);
+        drive_sample(L_MAX'($urandom) & l_mask(), index);
       end
       lin_idle();
       lin_faults.delete();
@@ -244,7 +249,7 @@ package tb_host_pkg;
     task automatic lin_seq(string tokens[$]);
       lin.check_complete();
       for (int index = 0; index + 1 < tokens.size(); index++)
-        drive_sample(L'(tb_lin_block::bits_of(tokens[index+1], L, "linseq input")), index);
+        drive_sample(L_MAX'(tb_lin_block::bits_of(tokens[index+1], cfg.l, "linseq input")), index);
       lin_idle();
       lin_faults.delete();
     endtask
@@ -277,7 +282,7 @@ package tb_host_pkg;
         "node_sym": begin
           request.array = UP_NODE_SYM;
           indices = 1;
-          width = X_W;
+          width = cfg.x_w;
         end
         "node_hdr_par": begin
           request.array = UP_NODE_HDR_PAR;
@@ -292,7 +297,7 @@ package tb_host_pkg;
         "branch_value": begin
           request.array = UP_BRANCH_VALUE;
           indices = 2;
-          width = VAL_W;
+          width = cfg.val_w;
         end
         "branch_par": begin
           request.array = UP_BRANCH_PAR;
@@ -302,7 +307,7 @@ package tb_host_pkg;
         "sym_weight": begin
           request.array = UP_SYM_WEIGHT;
           indices = 1;
-          width = W_W;
+          width = cfg.w_w;
         end
         "sym_weight_par": begin
           request.array = UP_SYM_WEIGHT_PAR;
@@ -312,7 +317,7 @@ package tb_host_pkg;
         "yalpha": begin
           request.array = UP_YALPHA;
           indices = 0;
-          width = NUM_RESP;
+          width = cfg.num_resp;
         end
         "yalpha_par": begin
           request.array = UP_YALPHA_PAR;
@@ -327,9 +332,9 @@ package tb_host_pkg;
       if (indices >= 1) request.index = dec(tokens[3]);
       if (indices >= 2) request.slot = dec(tokens[4]);
       if (width > 1) request.bit_index = dec(tokens[3+indices]);
-      if (indices >= 1 && request.index >= (name.substr(0, 2) == "sym" ? NUM_SYM : NODES))
+      if (indices >= 1 && request.index >= (name.substr(0, 2) == "sym" ? cfg.num_sym : cfg.nodes))
         fail("upset: index outside the array");
-      if (request.slot >= NUM_RESP || request.bit_index >= width)
+      if (request.slot >= cfg.num_resp || request.bit_index >= width)
         fail("upset: slot or bit outside");
       sync.upsets.push_back(request);
     endtask
@@ -404,7 +409,7 @@ package tb_host_pkg;
         end
         "illegal": begin
           need(tokens, 3);
-          if (dec(tokens[1]) >= (1 << Y_W)) fail("illegal value does not fit y_data");
+          if (dec(tokens[1]) >= cfg.num_resp) fail("illegal value does not fit y_data");
           target.illegal_value = dec(tokens[1]);
           target.illegal_left  = dec(tokens[2]);
         end
@@ -456,13 +461,14 @@ package tb_host_pkg;
           lin.set_state(tokens[1]);
         end
         "lin_rows": begin
-          logic [WIN_BITS-1:0] rows[L];
-          need(tokens, 2 + L);
-          foreach (rows[i]) begin
+          logic [WIN_BITS_MAX-1:0] rows[L_MAX];
+          need(tokens, 2 + cfg.l);
+          foreach (rows[i]) rows[i] = '0;
+          for (int i = 0; i < cfg.l; i++) begin
             logic [31:0] mask;
             mask = hex(tokens[2+i]);
-            if ((mask >> WIN_BITS) != 0) fail("lin_rows mask wider than M*K_MAX");
-            rows[i] = mask[WIN_BITS-1:0];
+            if ((mask >> cfg.win_bits) != 0) fail("lin_rows mask wider than M*K_MAX");
+            rows[i] = mask[WIN_BITS_MAX-1:0];
           end
           recon.set_case_rows(dec(tokens[1]), rows);
         end
@@ -480,8 +486,8 @@ package tb_host_pkg;
           logic [31:0] mask;
           need(tokens, 3);
           mask = hex(tokens[2]);
-          if ((mask >> M) != 0) fail("linfault mask wider than M");
-          lin_faults[dec(tokens[1])] = mask[M-1:0];
+          if ((mask >> cfg.m) != 0) fail("linfault mask wider than M");
+          lin_faults[dec(tokens[1])] = mask[M_MAX-1:0];
         end
         // Bench-only directives for the hand-written cases (marked in tb/README.rst).
         "lin_calc": begin
@@ -538,7 +544,7 @@ package tb_host_pkg;
         end
         "spurious": begin
           need(tokens, 2);
-          if (dec(tokens[1]) >= (1 << Y_W)) fail("spurious value does not fit y_data");
+          if (dec(tokens[1]) >= cfg.num_resp) fail("spurious value does not fit y_data");
           target.add_spurious(dec(tokens[1]), sync.cycle);
         end
         "linbg": begin

@@ -21,8 +21,8 @@ package tb_lin_block_pkg;
     endfunction
 
     function void define(int n, int m, int l);
-      if (m != M || l != L)
-        $fatal(1, "linsys: m=%0d l=%0d, the design has M=%0d L=%0d", m, l, M, L);
+      if (m != cfg.m || l != cfg.l)
+        $fatal(1, "linsys: m=%0d l=%0d, the design has M=%0d L=%0d", m, l, cfg.m, cfg.l);
       if (n < 1 || n > MAX_ORDER) $fatal(1, "linsys: n=%0d outside 1..%0d", n, MAX_ORDER);
       order = n;
       a_rows.delete();
@@ -55,15 +55,15 @@ package tb_lin_block_pkg;
         end
         "B": begin
           if (b_rows.size() >= order) $fatal(1, "lin: too many B rows");
-          b_rows.push_back(bits_of(text, L, "B row"));
+          b_rows.push_back(bits_of(text, cfg.l, "B row"));
         end
         "C": begin
-          if (c_rows.size() >= M) $fatal(1, "lin: too many C rows");
+          if (c_rows.size() >= cfg.m) $fatal(1, "lin: too many C rows");
           c_rows.push_back(bits_of(text, order, "C row"));
         end
         default: begin
-          if (d_rows.size() >= M) $fatal(1, "lin: too many D rows");
-          d_rows.push_back(bits_of(text, L, "D row"));
+          if (d_rows.size() >= cfg.m) $fatal(1, "lin: too many D rows");
+          d_rows.push_back(bits_of(text, cfg.l, "D row"));
         end
       endcase
     endfunction
@@ -74,22 +74,24 @@ package tb_lin_block_pkg;
     endfunction
 
     function void check_complete();
-      if (!defined || a_rows.size() != order || b_rows.size() != order || c_rows.size() != M ||
-          d_rows.size() != M)
+      if (!defined || a_rows.size() != order || b_rows.size() != order || c_rows.size() != cfg.m ||
+          d_rows.size() != cfg.m)
         $fatal(1, "lin: linear block incomplete (linsys and all A, B, C, D rows needed)");
     endfunction
 
     // y(t) = C s(t) + D u(t)
-    function logic [M-1:0] output_for(logic [L-1:0] u);
-      logic [M-1:0] y;
+    function logic [M_MAX-1:0] output_for(logic [L_MAX-1:0] u);
+      logic [M_MAX-1:0] y;
       logic [MAX_ORDER-1:0] u_wide;
       u_wide = MAX_ORDER'(u);
-      for (int j = 0; j < M; j++) y[j] = parity64(c_rows[j] & state) ^ parity64(d_rows[j] & u_wide);
+      y = '0;
+      for (int j = 0; j < cfg.m; j++)
+      y[j] = parity64(c_rows[j] & state) ^ parity64(d_rows[j] & u_wide);
       return y;
     endfunction
 
     // s(t+1) = A s(t) + B u(t)
-    function void advance(logic [L-1:0] u);
+    function void advance(logic [L_MAX-1:0] u);
       logic [MAX_ORDER-1:0] next;
       logic [MAX_ORDER-1:0] u_wide;
       next   = '0;

@@ -7,7 +7,6 @@ package tb_lin_recon_pkg;
   import tb_common_pkg::*;
   import tb_scoreboard_pkg::*;
 
-  localparam int WIN_BITS = M * K_MAX;
   localparam int SAMPLE_MAX = (1 << R_SAMPLE_W) - 1;
 
   class tb_lin_recon;
@@ -17,11 +16,11 @@ package tb_lin_recon_pkg;
     // the rows decoded from the SET_LIN_ROW words taken on cmd.
     bit case_rows_given;
     int case_k;
-    logic [WIN_BITS-1:0] case_rows[L];
-    logic [WIN_BITS-1:0] staged_rows[L];
+    logic [WIN_BITS_MAX-1:0] case_rows[L_MAX];
+    logic [WIN_BITS_MAX-1:0] staged_rows[L_MAX];
 
     int active_k;
-    logic [WIN_BITS-1:0] active_rows[L];
+    logic [WIN_BITS_MAX-1:0] active_rows[L_MAX];
     bit commit_pending;
     longint unsigned commit_cycle;  // first cycle the commit request is up
     int commit_k;
@@ -32,15 +31,15 @@ package tb_lin_recon_pkg;
     // LIN_TEST: armed at the end of arm_cycle, used by the next checked record after it.
     bit arm_pending;
     longint unsigned arm_cycle;
-    logic [L-1:0] arm_bits;
+    logic [L_MAX-1:0] arm_bits;
     bit inj_armed;
-    logic [L-1:0] inj_bits;
+    logic [L_MAX-1:0] inj_bits;
     int unsigned injections;
 
     // Samples since the last commit, and the last K_MAX samples (newest last).
     int unsigned since_commit;
-    logic [M-1:0] y_hist[$];
-    logic [L-1:0] u_hist[$];
+    logic [M_MAX-1:0] y_hist[$];
+    logic [L_MAX-1:0] u_hist[$];
     longint unsigned cycle_hist[$];
     bit alarm;
     bit reported;
@@ -49,7 +48,7 @@ package tb_lin_recon_pkg;
     bit exp_valid;
     bit exp_checked;
     bit exp_mismatch;
-    logic [L-1:0] exp_u;
+    logic [L_MAX-1:0] exp_u;
     bit exp_alarm;
     longint unsigned exp_fault_cycle;
     bit exp_consecutive;
@@ -111,15 +110,15 @@ package tb_lin_recon_pkg;
       inj_bits = '0;
     endfunction
 
-    function void set_case_rows(int k, logic [WIN_BITS-1:0] rows[L]);
-      if (k < 0 || k > K_MAX) $fatal(1, "lin_rows: k=%0d outside 0..%0d", k, K_MAX);
+    function void set_case_rows(int k, logic [WIN_BITS_MAX-1:0] rows[L_MAX]);
+      if (k < 0 || k > cfg.k_max) $fatal(1, "lin_rows: k=%0d outside 0..%0d", k, cfg.k_max);
       case_k = k;
       case_rows = rows;
       case_rows_given = 1;
     endfunction
 
-    function logic [WIN_BITS-1:0] used_bits(int k);
-      return (WIN_BITS'(1) << (k * M)) - 1;
+    function logic [WIN_BITS_MAX-1:0] used_bits(int k);
+      return (WIN_BITS_MAX'(1) << (k * cfg.m)) - 1;
     endfunction
 
     function void commit(longint unsigned cycle);
@@ -128,7 +127,7 @@ package tb_lin_recon_pkg;
           $fatal(
               1, "[cycle %0d] lin: SET_LIN k=%0d but lin_rows says k=%0d", cycle, commit_k, case_k
           );
-        for (int i = 0; i < L; i++)
+        for (int i = 0; i < cfg.l; i++)
         if (((case_rows[i] ^ staged_rows[i]) & used_bits(commit_k)) != 0)
           $fatal(
               1,
@@ -211,8 +210,8 @@ package tb_lin_recon_pkg;
     endfunction
 
     function void take_sample(pins_t pins, longint unsigned cycle);
-      logic [L-1:0] rec;
-      logic [L-1:0] applied;
+      logic [L_MAX-1:0] rec;
+      logic [L_MAX-1:0] applied;
       int base;
       bit checked;
       bit injected;
@@ -220,7 +219,7 @@ package tb_lin_recon_pkg;
       y_hist.push_back(pins.lin_y);
       u_hist.push_back(pins.lin_u);
       cycle_hist.push_back(cycle);
-      if (y_hist.size() > K_MAX) begin
+      if (y_hist.size() > cfg.k_max) begin
         void'(y_hist.pop_front());
         void'(u_hist.pop_front());
         void'(cycle_hist.pop_front());
@@ -232,9 +231,9 @@ package tb_lin_recon_pkg;
       if (checked) begin
         // Window position d holds the sample k-1-d samples back; position 0 is the oldest.
         base = y_hist.size() - active_k;
-        for (int i = 0; i < L; i++)
+        for (int i = 0; i < cfg.l; i++)
         for (int d = 0; d < active_k; d++)
-        for (int j = 0; j < M; j++) if (active_rows[i][d*M+j]) rec[i] ^= y_hist[base+d][j];
+        for (int j = 0; j < cfg.m; j++) if (active_rows[i][d*cfg.m+j]) rec[i] ^= y_hist[base+d][j];
         applied = u_hist[base];
         if (inj_armed) begin
           // The self-test inverts the given bits of this checked record's reconstruction.
@@ -313,11 +312,12 @@ package tb_lin_recon_pkg;
       case (word[31:28])
         OPC_SET_LIN_ROW: begin
           row = int'(word[26:24]);
-          if (row < L && (word[23:0] >> WIN_BITS) == 0) staged_rows[row] = word[WIN_BITS-1:0];
+          if (row < cfg.l && (word[23:0] >> cfg.win_bits) == 0)
+            staged_rows[row] = word[WIN_BITS_MAX-1:0];
         end
         OPC_SET_LIN: begin
           k = int'(word[3:0]);
-          if (k <= K_MAX) begin
+          if (k <= cfg.k_max) begin
             // The strobe reaches lin_chk in the cycle after the word is taken and commits at
             // the end of that cycle (specification, "Command flow").
             commit_pending = 1;
@@ -327,11 +327,11 @@ package tb_lin_recon_pkg;
         end
         OPC_EXT: begin
           // LIN_TEST: refused for bits 0 or beyond L (RANGE) and while disarmed (NOT_ARMED).
-          if (word[F_SUB_LSB+:F_SUB_W] == SUB_LIN_TEST && word[7:0] != 0 && (word[7:0] >> L) == 0 &&
+          if (word[F_SUB_LSB+:F_SUB_W] == SUB_LIN_TEST && word[7:0] != 0 && (word[7:0] >> cfg.l) == 0 &&
               active_k != 0) begin
             arm_pending = 1;
             arm_cycle = cycle + 1;
-            arm_bits = word[L-1:0];
+            arm_bits = word[L_MAX-1:0];
           end
         end
         default: ;

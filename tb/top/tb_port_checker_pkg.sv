@@ -207,13 +207,13 @@ package tb_port_checker_pkg;
               // Parity error in the node whose x was presented in its first cycle: withdrawn.
               verdict_valid(pins.walk_data, 0, 1, cycle);
             end else begin
-              if (t != TIMEOUT_CYC + 1)
+              if (t != cfg.timeout_cyc + 1)
                 $fatal(
                     1,
                     "[cycle %0d] x_valid withdrawn after %0d cycles, only allowed after TIMEOUT_CYC=%0d or at a parity error",
                     cycle,
                     t - 1,
-                    TIMEOUT_CYC
+                    cfg.timeout_cyc
                 );
               if (!pins.walk_valid)
                 $fatal(
@@ -233,7 +233,7 @@ package tb_port_checker_pkg;
                   prev.x_data,
                   pins.x_data
               );
-            if (t > TIMEOUT_CYC)
+            if (t > cfg.timeout_cyc)
               $fatal(
                   1,
                   "[cycle %0d] x_valid held for %0d cycles without x_ready, beyond TIMEOUT_CYC",
@@ -250,7 +250,7 @@ package tb_port_checker_pkg;
               pins.walk_data[29:27] == ST_BANK_ERROR) begin
             // Parity error in a node whose x was taken in its first cycle: x counts as applied.
             verdict_valid(pins.walk_data, 0, 1, cycle);
-          end else if (t == TIMEOUT_CYC + 1) begin
+          end else if (t == cfg.timeout_cyc + 1) begin
             // Nothing accepted up to t = TIMEOUT_CYC: the TIMEOUT verdict is registered then.
             if (!pins.walk_valid)
               $fatal(1, "[cycle %0d] no response by t=TIMEOUT_CYC but no TIMEOUT verdict", cycle);

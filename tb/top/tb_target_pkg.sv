@@ -36,7 +36,7 @@ package tb_target_pkg;
     // Values driven in the next cycle.
     bit x_ready_next;
     bit y_valid_next;
-    logic [Y_W-1:0] y_data_next;
+    logic [Y_W_MAX-1:0] y_data_next;
 
     int unsigned symbols_taken;
     int unsigned responses_sent;
@@ -60,8 +60,8 @@ package tb_target_pkg;
     endfunction
 
     function void set_table(int states, int inputs, int outputs, int next_tab[], int out_tab[]);
-      if (outputs > (1 << Y_W))
-        $fatal(1, "target: %0d outputs do not fit the %0d-bit y stream", outputs, Y_W);
+      if (outputs > cfg.num_resp)
+        $fatal(1, "target: %0d outputs do not fit the %0d-bit y stream", outputs, cfg.y_w);
       num_states  = states;
       num_inputs  = inputs;
       num_outputs = outputs;
@@ -156,11 +156,11 @@ package tb_target_pkg;
       else x_ready_next = (xstall_percent == 0) || ($urandom_range(99, 0) >= xstall_percent);
       if (responses.size() > 0 && responses[0].due <= cycle + 1) begin
         y_valid_next = 1;
-        y_data_next  = Y_W'(responses[0].value);
+        y_data_next  = Y_W_MAX'(responses[0].value);
       end else begin
         // Data is random while not valid: the design must not look at it.
         y_valid_next = 0;
-        y_data_next  = Y_W'($urandom);
+        y_data_next  = Y_W_MAX'($urandom) & Y_W_MAX'(cfg.num_resp - 1);
       end
     endfunction
   endclass

@@ -1,6 +1,18 @@
 // tb_twig_seq: top-level bench of twig_seq. A host plays a case file (+case=<file>) against the
 // design, a Mealy target and a GF(2) linear block; monitors check every result word and pin.
-module tb_twig_seq;
+// The parameters are the design's (overridden with -G for the other parameter sets).
+module tb_twig_seq #(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int M = 4,
+    parameter int L = 2,
+    parameter int K_MAX = 4,
+    parameter int TIMEOUT_CYC = 256,
+    parameter int LABEL_W = 5,
+    parameter int RUN_W = 8
+);
   import tb_common_pkg::*;
   import tb_scoreboard_pkg::*;
   import tb_res_order_pkg::*;
@@ -20,16 +32,27 @@ module tb_twig_seq;
   longint unsigned max_cycles;
   bit trace;  // +trace: one line per cycle with every pin
 
-  tb_twig_seq_if #(
+  tb_twig_seq_if pins (.clk(clk));
+
+  logic [X_W-1:0] dut_x_data;
+  logic [  L-1:0] dut_lin_rec_u;
+
+  // The pins are sized for the widest parameters: the design's outputs are zero-extended.
+  assign pins.x_data = X_W_MAX'(dut_x_data);
+  assign pins.lin_rec_u = L_MAX'(dut_lin_rec_u);
+
+  twig_seq #(
       .X_W(X_W),
       .Y_W(Y_W),
-      .M  (M),
-      .L  (L)
-  ) pins (
-      .clk(clk)
-  );
-
-  twig_seq dut (
+      .NODES(NODES),
+      .W_W(W_W),
+      .M(M),
+      .L(L),
+      .K_MAX(K_MAX),
+      .TIMEOUT_CYC(TIMEOUT_CYC),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) dut (
       .clk(clk),
       .rst_n(pins.rst_n),
       .cmd_valid(pins.cmd_valid),
@@ -40,15 +63,15 @@ module tb_twig_seq;
       .res_data(pins.res_data),
       .x_valid(pins.x_valid),
       .x_ready(pins.x_ready),
-      .x_data(pins.x_data),
+      .x_data(dut_x_data),
       .y_valid(pins.y_valid),
       .y_ready(pins.y_ready),
-      .y_data(pins.y_data),
+      .y_data(pins.y_data[Y_W-1:0]),
       .lin_valid(pins.lin_valid),
-      .lin_u(pins.lin_u),
-      .lin_y(pins.lin_y),
+      .lin_u(pins.lin_u[L-1:0]),
+      .lin_y(pins.lin_y[M-1:0]),
       .lin_rec_valid(pins.lin_rec_valid),
-      .lin_rec_u(pins.lin_rec_u),
+      .lin_rec_u(dut_lin_rec_u),
       .lin_rec_checked(pins.lin_rec_checked),
       .lin_rec_mismatch(pins.lin_rec_mismatch),
       .lin_alarm(pins.lin_alarm),
@@ -226,6 +249,10 @@ module tb_twig_seq;
     if (!$value$plusargs("case=%s", case_path)) $fatal(1, "no +case=<file> given");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
     trace = $test$plusargs("trace");
+    set_cfg(X_W, Y_W, NODES, W_W, M, L, K_MAX, TIMEOUT_CYC, LABEL_W, RUN_W);
+    $display(
+        "bench: X_W=%0d Y_W=%0d NODES=%0d W_W=%0d M=%0d L=%0d K_MAX=%0d TIMEOUT_CYC=%0d LABEL_W=%0d RUN_W=%0d",
+        X_W, Y_W, NODES, W_W, M, L, K_MAX, TIMEOUT_CYC, LABEL_W, RUN_W);
     cycle = 0;
     sync = new();
     sb = new();

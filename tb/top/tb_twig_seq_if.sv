@@ -1,11 +1,9 @@
 // tb_twig_seq_if: the top-level pins of twig_seq plus probes of the three word streams into
-// res_tx, shared by the bench's drivers and monitors through a virtual interface.
-interface tb_twig_seq_if #(
-    parameter int X_W = 2,
-    parameter int Y_W = 2,
-    parameter int M   = 4,
-    parameter int L   = 2
-) (
+// res_tx, shared by the bench's drivers and monitors through a virtual interface. Sized for the
+// widest parameters; the bench top connects the design's bits and ties the rest to 0.
+interface tb_twig_seq_if
+  import tb_common_pkg::*;
+(
     input logic clk
 );
   logic rst_n;
@@ -17,15 +15,15 @@ interface tb_twig_seq_if #(
   logic [31:0] res_data;
   logic x_valid;
   logic x_ready;
-  logic [X_W-1:0] x_data;
+  logic [X_W_MAX-1:0] x_data;
   logic y_valid;
   logic y_ready;
-  logic [Y_W-1:0] y_data;
+  logic [Y_W_MAX-1:0] y_data;
   logic lin_valid;
-  logic [L-1:0] lin_u;
-  logic [M-1:0] lin_y;
+  logic [L_MAX-1:0] lin_u;
+  logic [M_MAX-1:0] lin_y;
   logic lin_rec_valid;
-  logic [L-1:0] lin_rec_u;
+  logic [L_MAX-1:0] lin_rec_u;
   logic lin_rec_checked;
   logic lin_rec_mismatch;
   logic lin_alarm;

@@ -1,7 +1,17 @@
 // tb_cmd_rx: unit bench of cmd_rx. It models tree_bank, validator, walker, lin_chk and the
 // result stream around the unit and checks every strobe, level and result word against a
 // command-level reference model written from the specification (doc/spec.rst).
-module tb_cmd_rx;
+module tb_cmd_rx #(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int M = 4,
+    parameter int L = 2,
+    parameter int K_MAX = 4,
+    parameter int LABEL_W = 5,
+    parameter int RUN_W = 8
+);
   import tb_unit_pkg::*;
   import twig_seq_pkg::WROP_CLEAR;
   import twig_seq_pkg::WROP_WEIGHT;
@@ -9,15 +19,6 @@ module tb_cmd_rx;
   import twig_seq_pkg::WROP_NODE;
   import twig_seq_pkg::WROP_BRANCH;
 
-  localparam int X_W = 2;
-  localparam int Y_W = 2;
-  localparam int NODES = 32;
-  localparam int W_W = 4;
-  localparam int M = 4;
-  localparam int L = 2;
-  localparam int K_MAX = 4;
-  localparam int LABEL_W = 5;
-  localparam int RUN_W = 8;
   localparam int NODE_W = $clog2(NODES);
   localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
@@ -1770,19 +1771,20 @@ module tb_cmd_rx;
     // the monitor fails on any cycle cmd_ready is low without a command in progress.
     int start;
     int took;
-    send(c_lin(2));  // LIN_TEST needs an armed lin_chk
+    // Every field stays within the parameters' ranges, so no word is refused.
+    send(c_lin((K_MAX < 2) ? K_MAX : 2));  // LIN_TEST needs an armed lin_chk
     wait_quiet();
     gap_pct = 0;
     for (int i = 0; i < 200; i++) begin
       case (i % 9)
         0: send(with_reserved(c_op(OP_NOP)));
-        1: send(with_reserved(c_weight(1, i % 4, i % 16)));
-        2: send(with_reserved(c_budget(i)));
-        3: send(with_reserved(c_row(i % 2, i * 77)));
+        1: send(with_reserved(c_weight(1, i % NSYM, i % (2 ** W_W))));
+        2: send(with_reserved(c_budget(i % (2 ** SUM_W))));
+        3: send(with_reserved(c_row(i % L, (i * 77) % (2 ** MASK_W))));
         4: send(with_reserved(c_clear_fail()));
-        5: send(with_reserved(c_lin_test(1 + i % 3)));
-        6: send(with_reserved(c_yalpha(1, i % 16)));
-        7: send(with_reserved(c_node(1, i % 32, i % 2, i % 4)));
+        5: send(with_reserved(c_lin_test(1 + i % (2 ** L - 1))));
+        6: send(with_reserved(c_yalpha(1, i % (2 ** NRESP))));
+        7: send(with_reserved(c_node(1, i % NODES, i % 2, i % NSYM)));
         default: send(with_reserved(c_op(OP_ABORT)));
       endcase
     end

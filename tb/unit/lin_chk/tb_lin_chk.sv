@@ -3,13 +3,15 @@
 // alarm, count, commit handshake, self-test, readback and LIN_MISMATCH words (doc/spec.rst,
 // "lin_chk"). Worked example: D. V. Speransky, "Lectures on the Theory of Experiments with Finite
 // Automata", lecture "Linear automata essentially without information loss".
-module tb_lin_chk;
+module tb_lin_chk #(
+    parameter int M = 4,
+    parameter int L = 2,
+    parameter int K_MAX = 4
+);
   import tb_unit_pkg::*;
 
-  localparam int M = 4;
-  localparam int L = 2;
-  localparam int K_MAX = 4;
   localparam int MASK_W = M * K_MAX;
+  localparam logic [L-1:0] TOP_BIT = L'(1) << (L - 1);  // the highest input bit
   localparam int MAX_N = 8;  // largest state size of the bench's automata
   localparam int SAMPLE_MAX = 2 ** 18 - 1;  // the verdict's sample field saturates here
   localparam int COUNT_MAX = 2 ** 6 - 1;  // the mismatch count saturates here
@@ -254,8 +256,12 @@ module tb_lin_chk;
     for (int i = 0; i < L - 1; i++) d0[i][i] = 1'b1;
     if (k >= 2) c0[L-1][k-2] = 1'b1;
     else d0[L-1][L-1] = 1'b1;
-    c0[L-1][k-1] = 1'b1;  // noise on the delayed output, removed by the rows through y_M
-    if (L < M) c0[M-1][k-1] = 1'b1;
+    // Noise on the delayed output, removed by the rows through y_M (with no spare output,
+    // M = L, the outputs stay clean).
+    if (L < M) begin
+      c0[L-1][k-1] = 1'b1;
+      c0[M-1][k-1] = 1'b1;
+    end
     do begin
       for (int j = 0; j < M; j++) mix[j] = M'($urandom());
       rank = gf2_rank_m(mix);
@@ -772,7 +778,7 @@ module tb_lin_chk;
       m_count_prev = m_count;
 
       // ---- readback: the rows in host layout, k and the armed injection
-      void'(check_eq(ctl_if.order_k, 4'(m_k), "order_k"));
+      void'(check_eq(ctl_if.order_k, 64'(m_k), "order_k"));
       void'(check_eq(ctl_if.inj_armed, m_inj_armed, "inj_armed"));
       if (m_inj_armed) void'(check_eq(ctl_if.inj_pending_bits, m_inj_bits, "inj_pending_bits"));
       if (int'(ctl_if.rd_row) < L) begin
@@ -1337,20 +1343,20 @@ module tb_lin_chk;
     smp.u = L'($urandom());
     smp.y = sys_out(sys_s, smp.u);
     sys_s = sys_next(sys_s, smp.u);
-    smp.u ^= 2'b01;
+    smp.u ^= L'(1);
     direct_q.push_back(smp);
     while (direct_q.size() > 0) @(posedge clk);
     repeat (4) @(posedge clk);
     wait_reports();
-    expect_report(lin_word(0, 1000, 2'b01), "fault in sample 1000");
+    expect_report(lin_word(0, 1000, L'(1)), "fault in sample 1000");
     strobe_commit(1);
     drive_sys = 1'b1;
     run_samples(SAMPLE_MAX + 100);
-    inject('0, 2'b10);
+    inject('0, TOP_BIT);
     run_samples(4);
     drive_sys = 1'b0;
     wait_reports();
-    expect_report(lin_word(0, SAMPLE_MAX, 2'b10), "sample index saturated");
+    expect_report(lin_word(0, SAMPLE_MAX, TOP_BIT), "sample index saturated");
   endtask
 
   task automatic t_staged_rows();
@@ -1605,15 +1611,15 @@ module tb_lin_chk;
     // Armed with no samples at all: the injection waits, through any number of idle cycles.
     drive_sys = 1'b0;
     repeat (3) @(posedge clk);
-    strobe_commit(4);
-    strobe_inj(2'b10);
+    strobe_commit(K_MAX);
+    strobe_inj(TOP_BIT);
     repeat (50) @(posedge clk);
     void'(check(ctl_if.inj_armed, "injection lost with no samples"));
     drive_sys = 1'b1;
     gap_pct   = 0;
     run_samples(K_MAX + 4);
     wait_reports();
-    expect_report(lin_word(1, 0, 2'b10), "injection after 50 idle cycles");
+    expect_report(lin_word(1, 0, TOP_BIT), "injection after 50 idle cycles");
     drive_sys = 1'b0;
   endtask
 
@@ -1693,18 +1699,18 @@ module tb_lin_chk;
   // monitor in every cycle), plus literal values.
   task automatic t_readback();
     drive_sys = 1'b0;
-    strobe_row(0, 16'hBEEF);
-    strobe_row(1, 16'h1234);
-    void'(check(m_staged[0] == 16'hBEEF, "bench: staging"));
+    strobe_row(0, MASK_W'(24'h7CBEEF));
+    if (L > 1) strobe_row(1, MASK_W'(24'h1234));
+    void'(check(m_staged[0] == MASK_W'(24'h7CBEEF), "bench: staging"));
     for (int k = 0; k <= K_MAX; k++) begin
       strobe_commit(k);
       repeat (2) @(posedge clk);
-      void'(check_eq(ctl_if.order_k, 4'(k), "order_k"));
+      void'(check_eq(ctl_if.order_k, 64'(k), "order_k"));
     end
     for (int k = 0; k <= K_MAX; k++) begin
       logic [MASK_W-1:0] want;
-      want = (k == 0) ? 16'h0000 : (k == 1) ? 16'h000F : (k == 2) ? 16'h00EF : (k == 3) ? 16'h0EEF :
-          16'hBEEF;
+      // The committed row as the checker uses it: window positions d >= k read 0.
+      want = MASK_W'(24'h7CBEEF & ((64'(1) << (k * M)) - 1));
       strobe_commit(k);
       // Between the edges, once the row READ names is 0.
       do begin

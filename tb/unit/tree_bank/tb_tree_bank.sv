@@ -1,15 +1,16 @@
 // tb_tree_bank: unit bench of tree_bank. Drives the write port, swaps, set_valid and bank_err,
 // reads both banks through both read ports every cycle and checks stored bits, parity bits and
 // flags against a reference model of the banks written from doc/spec.rst ("Storage", "tree_bank").
-module tb_tree_bank;
+module tb_tree_bank #(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int LABEL_W = 5
+);
   import twig_seq_pkg::*;
   import tb_unit_pkg::*;
 
-  localparam int X_W = 2;
-  localparam int Y_W = 2;
-  localparam int NODES = 32;
-  localparam int W_W = 4;
-  localparam int LABEL_W = 5;
   localparam int NODE_W = $clog2(NODES);
   localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
   localparam int NRESP = 2 ** Y_W;

@@ -1,15 +1,16 @@
 // tb_validator: unit bench of the validator. A two-bank model with parity bits drives
 // val_bank_if, a driver sends start (shadow or active bank) and READ requests on ctl_val_if, and
 // every result is checked against a reference validator written from doc/spec.rst ("validator").
-module tb_validator;
+module tb_validator #(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int LABEL_W = 5
+);
   import twig_seq_pkg::*;
   import tb_unit_pkg::*;
 
-  localparam int X_W = 2;
-  localparam int Y_W = 2;
-  localparam int NODES = 32;
-  localparam int W_W = 4;
-  localparam int LABEL_W = 5;
   localparam int NODE_W = $clog2(NODES);
   localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
@@ -17,6 +18,7 @@ module tb_validator;
   localparam int NSYM = 2 ** X_W;
   localparam int WMAX = 2 ** W_W - 1;
   localparam int DONE_LIMIT = NODES + 2;
+  localparam int LAST_X2 = ((NODES - 3) / NSYM) * NSYM + 2;  // tree_chain's last node with x = 2
 
   tb_clk_rst_if #(.WATCHDOG_CYC(3_000_000)) cr ();
 
@@ -828,15 +830,15 @@ module tb_validator;
     end
     // A fault in one bank only: found only when that bank is checked.
     cur = 1;
-    t_weight[1][2] = 0;  // BAD_SYMBOL at the chain's node 30 (x = 2)
+    t_weight[1][2] = 0;  // BAD_SYMBOL at the chain's highest node with x = 2
     pointer = 1'b0;
     validate(NODES * WMAX, 0, 1'b0);
-    expect_result(0, VF_BAD_SYMBOL, 30, 0);
+    expect_result(0, VF_BAD_SYMBOL, LAST_X2, 0);
     validate(NODES * WMAX, 0, 1'b1);
     expect_result(1, VF_NONE, 0, 3);
     pointer = 1'b1;
     validate(NODES * WMAX, 0, 1'b1);
-    expect_result(0, VF_BAD_SYMBOL, 30, 0);
+    expect_result(0, VF_BAD_SYMBOL, LAST_X2, 0);
     validate(NODES * WMAX, 0, 1'b0, 5);
     expect_result(1, VF_NONE, 0, 3);
   endtask

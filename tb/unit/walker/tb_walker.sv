@@ -3,17 +3,18 @@
 // a cmd_rx-side driver sends RUN (quiet or not), ABORT, CLEAR_FAIL, budget and swaps, a sink takes
 // words with random ready. A reference walker written from doc/spec.rst ("walker", "Timeout",
 // "Timing") predicts every verdict and SUMMARY and every cycle of it.
-module tb_walker;
+module tb_walker #(
+    parameter int X_W = 2,
+    parameter int Y_W = 2,
+    parameter int NODES = 32,
+    parameter int W_W = 4,
+    parameter int LABEL_W = 5,
+    parameter int RUN_W = 8,
+    parameter int TIMEOUT_CYC = 256
+);
   import twig_seq_pkg::*;
   import tb_unit_pkg::*;
 
-  localparam int X_W = 2;
-  localparam int Y_W = 2;
-  localparam int NODES = 32;
-  localparam int W_W = 4;
-  localparam int LABEL_W = 5;
-  localparam int RUN_W = 8;
-  localparam int TIMEOUT_CYC = 256;
   localparam int NODE_W = $clog2(NODES);
   localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
@@ -1236,8 +1237,8 @@ module tb_walker;
       syms.push_back(s);
     end
     if (syms.size() == 0) begin
-      b_weight[bk][2] = $urandom_range(1, WMAX);
-      syms.push_back(2);
+      b_weight[bk][NSYM>2?2 : NSYM-1] = $urandom_range(1, WMAX);
+      syms.push_back(NSYM > 2 ? 2 : NSYM - 1);
     end
     b_yalpha[bk] = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 2 ** NRESP - 1) : 2 ** NRESP - 1;
     used[0] = 1'b1;
@@ -1364,7 +1365,8 @@ module tb_walker;
   task automatic start_run(input int count, input bit quiet_run = 1'b0);
     wait_idle();
     cw.run_start = 1'b1;
-    cw.run_count = RUN_W'(count);
+    // cmd_rx refuses a count above the RUN_W range (RANGE), so none reaches the walker.
+    cw.run_count = RUN_W'((count > 2 ** RUN_W - 1) ? 2 ** RUN_W - 1 : count);
     cw.run_quiet = quiet_run;
     tick();
     cw.run_start = 1'b0;
@@ -1607,6 +1609,29 @@ module tb_walker;
       tick(3);
     end
     dir_jitter = 1'b0;
+  endtask
+
+  // CHILD values up to the top of the VAL_W-bit field: one at or above NODES (storable only where
+  // 2^VAL_W > NODES) ends the experiment with NO_MATCH at the current node at once; an unused
+  // child below NODES does so after its CHECK cycle.
+  task automatic t_child_range();
+    int values[$];
+    values = '{NODES - 1, 2 ** VAL_W - 1};
+    if (2 ** VAL_W > NODES) values.push_back(NODES);
+    else
+      $display("child_range: 2^VAL_W = %0d, no CHILD value reaches NODES = %0d", 2 ** VAL_W, NODES);
+    peers_ready();
+    cw.budget = SUM_W'(BUDGET_MAX);
+    foreach (values[i]) begin
+      tree_clear(int'(active_q));
+      for (int sym = 0; sym < NSYM; sym++) b_weight[int'(active_q)][sym] = 1;
+      b_yalpha[int'(active_q)] = 2 ** NRESP - 1;
+      node(int'(active_q), 0, 0);
+      for (int r = 0; r < NRESP; r++) branch(int'(active_q), 0, r, KIND_CHILD, values[i]);
+      $display("child_range: CHILD %0d", values[i]);
+      responses('{NRESP - 1});
+      expect_one(ST_NO_MATCH, 0, 1, 1);
+    end
   endtask
 
   task automatic t_timeout();
@@ -2937,6 +2962,7 @@ module tb_walker;
     tick(5);
     case (name)
       "outcomes": t_outcomes();
+      "child_range": t_child_range();
       "timeout": t_timeout();
       "stray": t_stray();
       "latency": t_latency();

@@ -38,6 +38,13 @@ Test command (what CI runs through `.ci/run`):
 - `make elab`: Yosys reads the whole design through slang; it fails on a latch, a combinational
   loop, or an undriven or multiply driven net.
 
+Parameter sets: lint, elab and test also run twig_seq at `narrow` (X_W=1 Y_W=1 NODES=2 W_W=1
+M=1 L=1 K_MAX=8 TIMEOUT_CYC=2 LABEL_W=1 RUN_W=1) and `wide` (X_W=4 Y_W=4 NODES=32 W_W=8 M=8 L=8
+K_MAX=1 TIMEOUT_CYC=65535 LABEL_W=8 RUN_W=8), which with the defaults take every parameter to
+both ends of its range; their tests are named `narrow_<bench>/<name>` and `wide_<bench>/<name>`
+(`make test_narrow_walker`, ...), and a test that means nothing at a set is listed with its
+reason in `tb/set_skips.txt` and reported as skipped.
+
 Single benches: `make test_walker`, `make test_top`, ... ; `make BUILD=<dir> ...` builds elsewhere.
 The Python packages (numpy, galois, pytest; `model/requirements.txt`) are installed into
 `build/venv` by the Makefile. Tools used: Verilator 5.052, slang, Verible, Yosys with read_slang,
