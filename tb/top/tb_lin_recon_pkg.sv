@@ -52,6 +52,9 @@ package tb_lin_recon_pkg;
     bit exp_alarm;
     longint unsigned exp_fault_cycle;
     bit exp_consecutive;
+    // The order the due record was judged with: a commit can take effect between its sample and
+    // its check, and the k+1 target is that of the sample's own configuration.
+    int exp_k;
     bit first_mismatch_now;
 
     // Hand-derived words the bench's own reconstruction must produce (lin_calc).
@@ -169,7 +172,7 @@ package tb_lin_recon_pkg;
               cycle,
               pins.lin_rec_checked,
               exp_checked,
-              active_k,
+              exp_k,
               since_commit
           );
         if (pins.lin_rec_mismatch !== exp_mismatch)
@@ -187,21 +190,19 @@ package tb_lin_recon_pkg;
           int delay;
           delay = int'(cycle - exp_fault_cycle);
           // The k+1 target holds for samples every cycle.
-          if (exp_consecutive && delay > active_k + 1)
+          if (exp_consecutive && delay > exp_k + 1)
             $fatal(
                 1,
                 "[cycle %0d] lin: mismatch flagged %0d cycles after its sample, k+1=%0d",
                 cycle,
                 delay,
-                active_k + 1
+                exp_k + 1
             );
           if (exp_consecutive) begin
-            if (!worst_delay.exists(active_k) || delay > worst_delay[active_k])
-              worst_delay[active_k] = delay;
-          end else if (!worst_delay_gaps.exists(
-                  active_k
-              ) || delay > worst_delay_gaps[active_k]) begin
-            worst_delay_gaps[active_k] = delay;
+            if (!worst_delay.exists(exp_k) || delay > worst_delay[exp_k])
+              worst_delay[exp_k] = delay;
+          end else if (!worst_delay_gaps.exists(exp_k) || delay > worst_delay_gaps[exp_k]) begin
+            worst_delay_gaps[exp_k] = delay;
           end
         end
       end
@@ -245,6 +246,7 @@ package tb_lin_recon_pkg;
         end
         exp_fault_cycle = cycle_hist[base];
         exp_consecutive = (cycle - cycle_hist[base]) == longint'(active_k - 1);
+        exp_k = active_k;
         checked_records++;
       end
       records++;
@@ -263,6 +265,7 @@ package tb_lin_recon_pkg;
           flushes_seen[active_k]++;
         end else unchecked_after_commit++;
       end
+      if (!checked) exp_k = active_k;
       exp_valid = 1;
       exp_checked = checked;
       exp_mismatch = checked && (rec != applied);

@@ -34,9 +34,9 @@ package tb_port_checker_pkg;
     bit summary_taken;
     longint unsigned last_take_cycle;
 
-    // CLEAR_FAIL taken in cycle e: fail is low in e+2 unless a non-OK verdict appears then.
-    bit clear_pending;
-    longint unsigned clear_cycle;
+    // CLEAR_FAIL taken in cycle e: fail is low in e+2 unless a non-OK verdict appears then. Words
+    // may come back to back, so every taken CLEAR_FAIL is kept until its cycle has passed.
+    longint unsigned clear_cycles[$];
 
     // SWAP taken and cmd_ready not yet back: a swap may be pending at the boundary.
     bit swap_outstanding;
@@ -95,7 +95,7 @@ package tb_port_checker_pkg;
       abort_seen = 0;
       cancel_allowed = 0;
       summary_taken = 0;
-      clear_pending = 0;
+      clear_cycles.delete();
       swap_outstanding = 0;
       phase = P_IDLE;
       steps_in_experiment = 0;
@@ -362,16 +362,18 @@ package tb_port_checker_pkg;
         if (!new_non_ok) $fatal(1, "[cycle %0d] fail rose without a non-OK walker verdict", cycle);
         fail_rises++;
       end
-      if (clear_pending && cycle == clear_cycle + 2) begin
-        clear_pending = 0;
+      while (clear_cycles.size() > 0 && clear_cycles[0] + 2 < cycle)
+      void'(clear_cycles.pop_front());
+      if (clear_cycles.size() > 0 && cycle == clear_cycles[0] + 2) begin
         if (pins.fail && !new_non_ok)
           $fatal(
               1,
               "[cycle %0d] fail still high after the CLEAR_FAIL taken in cycle %0d",
               cycle,
-              clear_cycle
+              clear_cycles[0]
           );
         if (!pins.fail) fail_clears++;
+        void'(clear_cycles.pop_front());
       end else if (prev.fail && !pins.fail)
         $fatal(1, "[cycle %0d] fail fell with no CLEAR_FAIL taken two cycles before", cycle);
     endfunction
@@ -489,10 +491,7 @@ package tb_port_checker_pkg;
           end
           OPC_VALIDATE: if (pins.cmd_data[F_ACTIVE_BIT] && in_run) cancel_allowed = 1;
           OPC_EXT:
-          if (pins.cmd_data[F_SUB_LSB+:F_SUB_W] == SUB_CLEAR_FAIL) begin
-            clear_pending = 1;
-            clear_cycle   = cycle;
-          end
+          if (pins.cmd_data[F_SUB_LSB+:F_SUB_W] == SUB_CLEAR_FAIL) clear_cycles.push_back(cycle);
           default: ;
         endcase
       end
