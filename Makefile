@@ -26,7 +26,7 @@ VFLAGS_LINT := --lint-only -Wall
 tb_dir = $(if $(filter top,$(1)),tb/top,tb/unit/$(1))
 tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 
-.PHONY: all lint test elab venv cases test_model pnr clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
+.PHONY: all lint test elab venv cases test_model pnr pnr_report gatesim gatesim_rtl clean $(addprefix test_,$(TBS)) $(addprefix build_,$(TBS))
 
 all: lint test elab
 
@@ -99,9 +99,48 @@ clean:
 	rm -rf $(BUILD)
 
 # ---------------------------------------------------------------- pnr (outside CI)
-# The stock OpenROAD flow on sky130hd from syn/config.mk; results under $(BUILD)/pnr.
+# The stock OpenROAD flow on sky130hd from syn/config.mk; results under $(BUILD)/pnr. The
+# report fails the target when a figure misses its sign-off target or cannot be read.
 NUM_CORES ?= $(shell nproc)
 pnr:
 	mkdir -p $(BUILD)/pnr
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(NUM_CORES)
+	$(MAKE) pnr_report
+
+pnr_report:
+	$(PYTHON3) syn/pnr_report.py $(abspath syn/config.mk) $(abspath $(BUILD))/pnr
+
+# ---------------------------------------------------------------- gatesim (outside CI)
+# tb/gate/tb_gate.sv in Icarus on the layout run's final netlist with the kit's cell models,
+# started from X (no initial values, no preset flops), against vectors the model writes.
+# gatesim_rtl runs the same bench on the RTL.
+IVERILOG ?= iverilog
+VVP ?= vvp
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/pnr/results/sky130hd/twig_seq/base/6_final.v
+HD_VERILOG := $(firstword $(wildcard $(PDK_ROOT)/*/libs.ref/sky130_fd_sc_hd/verilog))
+HD_MODELS := $(HD_VERILOG)/primitives.v $(HD_VERILOG)/sky130_fd_sc_hd.v
+# The bench connects and checks the sticky fail output once the top level has one.
+GATE_DEFINES := $(if $(shell grep -E '^\s*output\s+logic\s+fail\b' rtl/twig_seq.sv),-DTB_HAS_FAIL)
+
+$(GATE_DIR)/vectors.txt: tb/gate/gen_vectors.py $(wildcard model/*.py) $(VENV)/.stamp
+	$(PYTHON) tb/gate/gen_vectors.py $@
+
+define GATE_RUN
+	$(IVERILOG) -g2012 $(GATE_DEFINES) $(2) -s tb_gate -o $(GATE_DIR)/$(1).vvp \
+	  $(3) tb/gate/tb_gate.sv >$(GATE_DIR)/$(1).build.log 2>&1 \
+	  || { cat $(GATE_DIR)/$(1).build.log; echo "$(1): Icarus could not build the bench"; exit 1; }
+	$(VVP) -n $(GATE_DIR)/$(1).vvp +vectors=$(GATE_DIR)/vectors.txt >$(GATE_DIR)/$(1).log 2>&1; \
+	  rc=$$?; tail -5 $(GATE_DIR)/$(1).log; \
+	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/$(1).log && ! grep -q '^ERROR' $(GATE_DIR)/$(1).log
+endef
+
+gatesim:
+	@test -s $(GATE_NETLIST) || { echo "gatesim: no netlist $(GATE_NETLIST) (run make pnr)"; exit 1; }
+	@for model in $(HD_MODELS); do test -s $$model || { echo "gatesim: no $$model"; exit 1; }; done
+	$(MAKE) $(GATE_DIR)/vectors.txt
+	$(call GATE_RUN,gatesim,-DFUNCTIONAL -DUNIT_DELAY='#1',$(HD_MODELS) $(GATE_NETLIST))
+
+gatesim_rtl: $(GATE_DIR)/vectors.txt
+	$(call GATE_RUN,gatesim_rtl,,$(RTL_FILES))
