@@ -109,6 +109,10 @@ def main(design_config, work_home):
           " um^2")
     print(f"utilisation                {100 * metric(final, 'finish__design__instance__utilization'):.1f} %")
     print(f"router DRC violations      {drc_errors}")
+    # Electrical design-rule checks of the timing run: shown, not a sign-off target here.
+    print("max slew / cap / fanout    " + " / ".join(
+        str(metric(final, f"finish__timing__drv__max_{kind}")) for kind in ("slew", "cap", "fanout"))
+        + " violating pins")
     misses = [] if drc_errors == 0 else ["DRC"]
 
     figures = {}

@@ -18,9 +18,10 @@ result encodings, timing diagrams, error policy and invariants.
 | `tb/chk/` | one bound checker module per unit (assertions), file list `tb/chk/chk.f` |
 | `tb/unit/` | unit test benches, one folder per unit |
 | `tb/top/` | top-level test bench (host, Mealy target, linear-block model, monitor, scoreboard) |
+| `tb/gate/` | plain gate-level bench for Icarus and the model script that writes its vectors |
 | `tests/cases/` | hand-written top-level cases |
 | `model/` | Python reference model: Mealy machines, weighted successor trees, GF(2) reconstruction rows, case generator, pytest |
-| `syn/` | timing constraints and OpenROAD-flow-scripts settings for sky130hd |
+| `syn/` | timing constraints, OpenROAD-flow-scripts settings for sky130hd, layout report reader |
 | `doc/` | specification |
 
 ## Build and test
@@ -39,6 +40,22 @@ Test command (what CI runs through `.ci/run`):
   loop, or an undriven or multiply driven net.
 
 Single benches: `make test_walker`, `make test_top`, ... ; `make BUILD=<dir> ...` builds elsewhere.
+
+Outside CI (release checks; `FLOW_HOME` and `PDK_ROOT` set, as on the flow machines):
+
+- `make pnr NUM_CORES=4`: the stock OpenROAD flow (`syn/config.mk`, `syn/twig_seq.sdc`) into
+  `$(BUILD)/pnr`, then `make pnr_report`.
+- `make pnr_report`: `syn/pnr_report.py` reads a finished run and prints cell count, area,
+  utilisation, setup and hold slack at the slow and fast corners (OpenSTA on the final database
+  with its extracted parasitics), the slack of the response-accept path (y_data into the
+  walker's registers), router DRC violations and unrouted nets. It fails on a missing or
+  unparsed report and on a missed target: setup and hold >= 0 at both corners, 0 DRC,
+  0 unrouted.
+- `make gatesim`: Icarus runs `tb/gate/tb_gate.sv` on the run's final netlist
+  (`GATE_NETLIST=` for another) with the kit's sky130_fd_sc_hd cell models, from X: the
+  specification's customer example and the lecture's lin_chk example, every result word and
+  lin_chk record against the model's values, every control output known in every cycle out of
+  reset. `make gatesim_rtl` builds the same bench on the RTL (see the known issues).
 The Python packages (numpy, galois, pytest; `model/requirements.txt`) are installed into
 `build/venv` by the Makefile. Tools used: Verilator 5.052, slang, Verible, Yosys with read_slang,
 Python 3.11 or newer.
@@ -71,11 +88,23 @@ tests, counted as one), walker 14, tree_bank 8, validator 9, cmd_rx 21, res_tx 9
 
 Not run: coverage, formal proofs (SymbiYosys) and mutation testing, which are not built yet
 (the two properties to prove are written in doc/spec.rst and run as concurrent SVA in the
-checkers); simulation of the synthesized netlist. `make pnr` (outside CI) was started once on
-this RTL: 13,145 cells after synthesis, and after global route a worst setup slack of +2.49 ns
-at the slow corner and a worst hold slack of +0.27 ns at the fast corner, at 20 ns; detailed
-routing had not converged (about 4,900 violations after its second iteration) and no routed
-result is claimed.
+checkers).
+
+Layout (`make pnr NUM_CORES=4`, then `make pnr_report`, on this RTL; 65 minutes on a shared
+8-core machine), at 20 ns with 4 ns on every other port: 13,385 cells after synthesis; 18,928
+cells in the final layout (5,197 tap, 65 antenna diodes, 399 clock buffers and 200 clock
+inverters, 943 timing-repair buffers; fill not counted), 176,676 um^2 of cells, 45.3 % utilisation of a 629 x 629 um die
+(CORE_UTILIZATION 40, the platform's PLACE_DENSITY 0.60). The detailed router converged to
+0 violations (10,193 after its first iteration, 0 after the seventh) and again to 0 after each
+of three rounds of antenna-diode repair (34 diodes; 31 more before global route); 0 antenna
+violations, 0 unrouted nets. Worst setup slack +3.949 ns at the slow corner
+(ss_100C_1v60) and +12.269 ns at the fast corner (ff_n40C_1v95); worst hold slack +0.809 ns
+slow and +0.257 ns fast. The worst setup path at both corners is the response-accept path,
+y_data through the branch selection and the child's lookup into the walker's copy of the
+node's branch table (`u_walker.node_value`): +3.949 ns at the slow corner. Two pins exceed
+their maximum slew and one its maximum capacitance (not a sign-off target here).
+Gate-level simulation (`make gatesim`) on that layout's final netlist: 18 result words and
+10 lin_chk records as the model expects, every control output known in all 295 cycles.
 
 ## Known issues
 
@@ -90,14 +119,16 @@ result is claimed.
 - Only the default parameter set is built and simulated. Two RANGE cases, a node index >= NODES
   and a RUN count >= 2^RUN_W, cannot be encoded at the defaults and are not tested.
 - The top-level bench uses SystemVerilog classes and probes two internal streams, so it cannot
-  run on the synthesized netlist in Icarus; no gate-level test exists yet.
+  run on the synthesized netlist in Icarus; the gate-level bench `tb/gate` plays one case.
+- `make gatesim_rtl` fails: Icarus Verilog 13 does not parse interface ports (`ctl_bank_if.ctl
+  bank` and the like, in every unit's port list), so the gate-level bench does not run on the
+  RTL; the RTL runs the same scenarios in the Verilator top-level bench (cases
+  `customer_example` and `lin_example`).
 - Not covered by any test, because the specification does not fix the outcome or no unit sends
   it: ABORT in the very cycle a repeat could start (the walker lets ABORT win); a write in the
   same cycle as a swap or a validator result in tree_bank; the round-robin start after reset and
   the order between sources at the top level (only the order within each source is checked);
   a first lin_chk mismatch in the cycle of a SET_LIN commit.
-- `make pnr` has not produced a routed layout (see above): the router had not converged within
-  the time it was given, so routability, DRC and post-route timing at 50 MHz are open.
 - Repeated code: the unit benches each carry their own clock, reset, watchdog and checking
   helpers, and several benches have long runs of checks of the same shape; no shared bench
   package has been factored out.
