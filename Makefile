@@ -326,7 +326,8 @@ pnr_report:
 # ---------------------------------------------------------------- gatesim (outside CI)
 # tb/gate/tb_gate.sv in Icarus on the layout run's final netlist with the kit's cell models,
 # started from X (no initial values, no preset flops), against vectors the model writes.
-# gatesim_rtl runs the same bench on the RTL.
+# gatesim_rtl runs the same bench on the RTL, in Verilator: Icarus does not take the units'
+# interface ports.
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_DIR := $(BUILD)/gate
@@ -355,7 +356,14 @@ gatesim:
 	$(call GATE_RUN,gatesim,-DFUNCTIONAL -DUNIT_DELAY='#1',$(HD_MODELS) $(GATE_NETLIST))
 
 gatesim_rtl: $(GATE_DIR)/vectors.txt
-	$(call GATE_RUN,gatesim_rtl,,$(RTL_FILES))
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style $(GATE_DEFINES) \
+	  -f rtl/twig_seq.f tb/gate/tb_gate.sv --top-module tb_gate --Mdir $(GATE_DIR)/rtl_obj \
+	  -o sim >$(GATE_DIR)/gatesim_rtl.build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/gatesim_rtl.build.log; exit 1; }
+	$(GATE_DIR)/rtl_obj/sim +vectors=$(GATE_DIR)/vectors.txt >$(GATE_DIR)/gatesim_rtl.log 2>&1; \
+	  rc=$$?; tail -5 $(GATE_DIR)/gatesim_rtl.log; \
+	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/gatesim_rtl.log \
+	    && ! grep -q '^ERROR' $(GATE_DIR)/gatesim_rtl.log
 
 # ---------------------------------------------------------------- ls_syn (outside CI)
 # lin_solve at N=16 M=8 L=8 T_MAX=32 through the stock flow on sky130hd up to floorplan, then the
