@@ -7,37 +7,78 @@ and reports which state the machine started or ended in, or that it matches no g
 lin_chk unit checks a GF(2) linear block by reconstructing each applied input from the block's
 outputs. One clock (50 MHz on sky130hd), one synchronous reset, flat ports.
 
-The specification is [doc/spec.rst](doc/spec.rst): block diagram, parameters, ports, command and
-result encodings, timing diagrams, error policy and invariants.
+The specification is [doc/spec.rst](doc/spec.rst) (version 1.0): block diagram, parameters,
+ports, command and result encodings, timing diagrams, error policy, invariants and the proved
+properties. The test plan is [doc/test_plan.rst](doc/test_plan.rst).
+
+## Release 1.0 features
+
+twig_seq has the units of the specification (cmd_rx, tree_bank, validator, walker, lin_chk,
+res_tx) and the features of release 1.0:
+
+- configuration readback: READ returns one self-identifying report word per item (node header,
+  branch, weight, output alphabet of either bank, budget, staged or committed lin_chk row, k);
+- storage integrity: even parity on every stored item of both banks; the walker ends an
+  experiment with BANK_ERROR on a parity fault in what it uses, and VALIDATE re-checks the
+  active bank in the field (PARITY, TABLE_PARITY);
+- a sticky `fail` output, cleared by CLEAR_FAIL, and the quiet RUN, which sends only non-OK
+  verdicts and one SUMMARY word;
+- lin_chk self-test: LIN_TEST inverts chosen bits of the next checked record, so the alarm path
+  is tested in the field; its verdict carries an injected flag;
+- the SET_LIN commit waits for an untaken LIN_MISMATCH report, so the first mismatch of every
+  configuration gets its verdict.
+
+Release status: every feature, test, coverage, formal and mutant figure below is in; the
+sign-off layout of this RTL (`make pnr`) is still open (see the known issues), so the block
+is not yet declared released. After 1.0, twig_seq takes fixes only; new function goes into
+companion blocks. The first companion, lin_solve, is in this repository (see below).
 
 ## Repository
 
 | path | contents |
 |---|---|
-| `rtl/` | the design: package, unit interfaces, six units, top level `twig_seq`; file list `rtl/twig_seq.f` |
-| `tb/chk/` | one bound checker module per unit (assertions), file list `tb/chk/chk.f` |
+| `rtl/` | twig_seq: package, unit interfaces, six units, top level `twig_seq`; file list `rtl/twig_seq.f` |
+| `rtl/lin_solve/` | the companion block lin_solve, file list `rtl/lin_solve/lin_solve.f` |
+| `tb/chk/` | bound checker modules of twig_seq (assertions, one per unit), the test plan's cover points, file list `tb/chk/chk.f` |
+| `tb/common/` | shared unit-bench package: clock, reset, cycle watchdog, check helpers |
 | `tb/unit/` | unit test benches, one folder per unit |
-| `tb/top/` | top-level test bench (host, Mealy target, linear-block model, monitor, scoreboard) |
+| `tb/top/` | top-level test bench (host, Mealy target, linear-block model, monitor, scoreboard, res order model) |
+| `tb/soak/` | constrained-random command soak of the whole block against a transaction model |
 | `tb/gate/` | plain gate-level bench for Icarus and the model script that writes its vectors |
+| `tb/lin_solve/` | lin_solve's checkers, unit benches and top-level bench |
+| `tb/mutants.tsv` | the mutation table (deliberate test bugs, applied to a copy by `make mutants`) |
+| `formal/` | SymbiYosys jobs with their formal checkers and environments; `formal/eqy/` equivalence proofs of two waived mutants |
 | `tests/cases/` | hand-written top-level cases |
-| `model/` | Python reference model: Mealy machines, weighted successor trees, GF(2) reconstruction rows, case generator, pytest |
-| `syn/` | timing constraints, OpenROAD-flow-scripts settings for sky130hd, layout report reader |
-| `doc/` | specification |
+| `model/` | Python reference model: Mealy machines, weighted successor trees, GF(2) reconstruction rows, the sequencer, case generators, lin_solve's solver model, pytest |
+| `syn/` | timing constraints and OpenROAD-flow-scripts settings for sky130hd, the layout report reader; `syn/lin_solve/` for lin_solve |
+| `doc/` | specifications (`spec.rst`, `lin_solve.rst`) and the test plan |
 
 ## Build and test
 
 Test command (what CI runs through `.ci/run`):
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
-- `make lint`: Verilator `--lint-only -Wall` and slang on the whole design, and Verible's format
-  check of every SystemVerilog file.
-- `make test`: the Python model's pytest suite, then every unit bench and the top-level bench,
-  each test on a fixed seed, built with `--assert --x-initial unique --x-assign unique` and run
-  with `+verilator+rand+reset+2`. It ends with one line `N passed, N failed, N known failing`
-  and fails if any test outside `tests/known_failing.txt` fails or a bench produced no results.
-- `make elab`: Yosys reads the whole design through slang; it fails on a latch, a combinational
-  loop, or an undriven or multiply driven net.
+- `make lint`: Verilator `--lint-only -Wall` and slang `-Werror` on twig_seq at each parameter
+  set and on lin_solve at both of its sets, and Verible's format check of every SystemVerilog
+  file.
+- `make test`: the Python model's pytest suite, then every unit bench, the top-level bench and
+  the command soak of twig_seq, and lin_solve's benches, each test on a fixed seed, built with
+  `--assert --x-initial unique --x-assign unique` and run with `+verilator+rand+reset+2`. It
+  ends with one line `N passed, N failed, N skipped, N known failing` and fails if any test
+  outside `tests/known_failing.txt` fails or a bench produced no results.
+- `make elab`: Yosys reads the whole design through slang, at every parameter set; it fails on a
+  latch, a combinational loop, or an undriven or multiply driven net.
+- `make coverage`: every twig_seq unit and top-level test again on coverage builds (default
+  parameters), merged; `tb/cov_report.py` prints the RTL's line and branch coverage and fails
+  under 90 % or when a cover point of [doc/test_plan.rst](doc/test_plan.rst) was not hit.
+  `tb/coverage.vlt` holds the exclusions with their reasons (only the benches and checkers).
+- `make formal`: every SymbiYosys job in `formal/`; a job passes only on sby's PASS (an
+  undecided proof, an error or a missing tool fails the target).
+- `make mutants`: each of the 30 deliberate faults of `tb/mutants.tsv` on a copy of the tree
+  against the test the table names for it; a survivor without a waiver, a fault that no longer
+  applies, a build error or a time-out fails the target. `tb/README.rst` has the table of
+  results.
 
 Parameter sets: lint, elab and test also run twig_seq at `narrow` (X_W=1 Y_W=1 NODES=2 W_W=1
 M=1 L=1 K_MAX=8 TIMEOUT_CYC=2 LABEL_W=1 RUN_W=1) and `wide` (X_W=4 Y_W=4 NODES=32 W_W=8 M=8 L=8
@@ -46,43 +87,71 @@ both ends of its range; their tests are named `narrow_<bench>/<name>` and `wide_
 (`make test_narrow_walker`, ...), and a test that means nothing at a set is listed with its
 reason in `tb/set_skips.txt` and reported as skipped.
 
-Single benches: `make test_walker`, `make test_top`, ... ; `make BUILD=<dir> ...` builds elsewhere.
+Single benches: `make test_walker`, `make test_top`, `make test_soak` (`SOAK_CYCLES=5000000`
+for a long soak), `make ls_test` (lin_solve only), ... ; `make BUILD=<dir> ...` builds
+elsewhere. The Python packages (numpy, galois, pytest; `model/requirements.txt`) are installed
+into `build/venv` by the Makefile. Tools used: Verilator 5.052, slang, Verible, Yosys with
+read_slang, SymbiYosys with yices and abc, Python 3.11 or newer.
 
 Outside CI (release checks; `FLOW_HOME` and `PDK_ROOT` set, as on the flow machines):
 
 - `make pnr NUM_CORES=4`: the stock OpenROAD flow (`syn/config.mk`, `syn/twig_seq.sdc`) into
   `$(BUILD)/pnr`, then `make pnr_report`.
 - `make pnr_report`: `syn/pnr_report.py` reads a finished run and prints cell count, area,
-  utilisation, setup and hold slack at the slow and fast corners (OpenSTA on the final database
-  with its extracted parasitics), the slack of the response-accept path (y_data into the
-  walker's registers), router DRC violations and unrouted nets. It fails on a missing or
+  utilisation, setup and hold slack at the slow and fast corners (OpenSTA on the final
+  database with its extracted parasitics), the slack of the response-accept path (y_data into
+  the walker's registers), router DRC violations and unrouted nets. It fails on a missing or
   unparsed report and on a missed target: setup and hold >= 0 at both corners, 0 DRC,
   0 unrouted.
 - `make gatesim`: Icarus runs `tb/gate/tb_gate.sv` on the run's final netlist
   (`GATE_NETLIST=` for another) with the kit's sky130_fd_sc_hd cell models, from X: the
   specification's customer example and the lecture's lin_chk example, every result word and
   lin_chk record against the model's values, every control output known in every cycle out of
-  reset. `make gatesim_rtl` builds the same bench on the RTL (see the known issues).
-The Python packages (numpy, galois, pytest; `model/requirements.txt`) are installed into
-`build/venv` by the Makefile. Tools used: Verilator 5.052, slang, Verible, Yosys with read_slang,
-Python 3.11 or newer.
+  reset. `make gatesim_rtl` runs the same bench on the RTL in Verilator (Icarus does not take
+  the units' interface ports).
+- `make ls_syn`: lin_solve at its widest parameters through the flow to floorplan, with the
+  pre-route slack.
+- `formal/eqy/prove.sh <id> <config> <build>`: the eqy proof of a waived mutant.
 
 ## What has been run
 
-`make lint test elab` passes through `.ci/run` on a fresh clone with an empty HOME, in about
-three minutes: lint clean, elab clean, and 107 passed, 0 failed: the model's pytest suite (41
-tests, counted as one), walker 14, tree_bank 8, validator 9, cmd_rx 21, res_tx 9, lin_chk 15 and
-30 top-level cases (19 generated by the model, 11 hand-written in `tests/cases/`).
-`tests/known_failing.txt` lists no test. The figures below are printed by those tests.
+`.ci/run` on a fresh clone with an empty HOME (`make lint test elab coverage formal mutants`)
+passes in 26 minutes 31 seconds on this shared 8-core machine, with a layout running beside it:
 
-- Latency (top bench, `make test_top`, case `latency_sweep`): for every L from 0 to 32 the
-  verdict of a RUN's first experiment is valid on res in cycle 2L+3 after the RUN word is taken,
-  against the 2L+4 target; the next repeat's first x comes 2 cycles after the previous verdict
-  leaves the walker, 3 with a swap pending.
-- lin_chk (`make test_lin_chk`, `make test_top`): with samples every cycle a mismatch is flagged
-  k cycles after the sample carrying the faulty input, for k = 1..4 (target k+1); after every
-  SET_LIN commit exactly k-1 records are unchecked, for k = 1..4 and for changes of k in both
-  directions.
+- lint clean at every parameter set; elab clean at every set (no latch, loop, undriven or
+  multiply driven net);
+- `make test`: 402 passed, 0 failed, 151 skipped (`tb/set_skips.txt`), 1 known failing (see
+  the known issues). That is the model's pytest suite (97 tests, counted as one); at the
+  defaults walker 26, tree_bank 12, validator 13, cmd_rx 31, res_tx 10, lin_chk 20, 53
+  top-level cases (36 generated by the model, 17 hand-written in `tests/cases/`) and 6 soak
+  seeds of 400,000 cycles; the narrow and wide sets; lin_solve's 72;
+- `make coverage`: RTL line coverage 98.9 % (366 of 370 points) and branch coverage 99.5 %
+  (406 of 408), target 90 % each; 51 of 51 cover points of the test plan hit. The points not
+  reached are the unreachable `default` arms named in the test plan; nothing reachable is
+  excluded;
+- `make formal`: six jobs, all proved unbounded: cmd_rx, lin_chk, res_tx and walker by abc
+  pdr; tree_bank and twig_seq (the top level) by k-induction at depth 3 (smtbmc, yices). The
+  walker job has two tasks: the local properties at the default parameters, the experiment
+  bound and the RUN of n at NODES=4, TIMEOUT_CYC=4, RUN_W=2 (see the known issues). The
+  properties are listed in doc/spec.rst, "Invariants"; their concurrent SVA twins run in every
+  simulation in the bound checkers of `tb/chk`. Each job takes seconds;
+- `make mutants`: 28 of 30 deliberate faults killed, each by the test the table names
+  for it, and 2 waived as equivalent (m25, m28: reset values of validator registers that every
+  start loads before anything reads them; proved with eqy, `formal/eqy/`); one fault that had
+  survived the whole suite got a new test (`top/x_upset_hand`). About 7 minutes.
+
+Figures, printed by the tests named:
+
+- Latency (`make test_top`, case `latency_sweep`, always-ready peers): from the RUN word taken
+  to its verdict valid on res, 2L+3 cycles for an experiment that ends at a node it entered
+  (L = 1..32), 2L+4 for BUDGET and the other endings with a CHECK cycle (4 at L = 0), and
+  2L+3 for the SUMMARY of a one-experiment quiet RUN that ends OK; target 2L+4, worst margin
+  0. The next repeat's x is valid 2 cycles after the previous verdict is taken (`make
+  test_walker`, test `repeat`; 3 with a swap pending).
+- lin_chk (`make test_top`, case `lin_setlin`; `make test_lin_chk`): with samples every cycle
+  a mismatch is flagged k cycles after the sample carrying the faulty input, for k = 1..4
+  (target k+1); after every SET_LIN commit exactly k-1 records are unchecked, for k = 1..4 and
+  for changes of k in both directions.
 - Reference model (`make test_model`): Table 1.1 of the lecture "Experiments with automata
   having a weighted input alphabet" (D. V. Speransky, *Lectures on the Theory of Experiments
   with Finite Automata*): homing sequence gamma alpha of weight 15 and diagnostic sequence alpha
@@ -93,28 +162,74 @@ tests, counted as one), walker 14, tree_bank 8, validator 9, cmd_rx 21, res_tx 9
   u2 = y2(0)+y2(1) (SET_LIN_ROW masks 0x81 and 0x22) by Gaussian elimination, u(0) = (1,0)
   reconstructed from y(0) = (1,0,0,0), y(1) = 0.
 
-Not run: coverage, formal proofs (SymbiYosys) and mutation testing, which are not built yet
-(the two properties to prove are written in doc/spec.rst and run as concurrent SVA in the
-checkers).
+Layout and gate level (outside CI): `make pnr NUM_CORES=4` on this release RTL
+(started at 04:20 on a shared machine): 199,302 um^2 of cells after synthesis, 40 % core
+utilisation (CORE_UTILIZATION 40); after global route a worst setup slack of +1.37 ns (slow
+corner, ss_100C_1v60) and no hold violation; the detailed router reached 0 violations after
+its optimisation iterations, and its antenna-repair rounds were still running when this was
+written, so no routed result, post-route slack or DRC count is claimed for this RTL (see the
+known issues). `make gatesim` with `GATE_NETLIST=` that run's synthesized netlist
+(`results/.../1_2_yosys.v`): 18 result words and 10 lin_chk records as the model expects, every
+control output known in all 295 cycles out of reset, from X; `make gatesim_rtl` passes the same
+bench on the RTL. The first landing's RTL was taken through the whole flow by the same
+settings: every net routed, 0 router DRC and antenna violations, worst setup slack +3.949 ns
+slow / +12.269 ns fast, worst hold +0.809 ns slow / +0.257 ns fast, the response-accept path
+the worst setup path, and `make gatesim` passed on its final netlist.
 
-Layout (`make pnr NUM_CORES=4`, then `make pnr_report`, on this RTL; 65 minutes on a shared
-8-core machine), at 20 ns with 4 ns on every other port: 13,385 cells after synthesis; 18,928
-cells in the final layout (5,197 tap, 65 antenna diodes, 399 clock buffers and 200 clock
-inverters, 943 timing-repair buffers; fill not counted), 176,676 um^2 of cells, 45.3 % utilisation of a 629 x 629 um die
-(CORE_UTILIZATION 40, the platform's PLACE_DENSITY 0.60). The detailed router converged to
-0 violations (10,193 after its first iteration, 0 after the seventh) and again to 0 after each
-of three rounds of antenna-diode repair (34 diodes; 31 more before global route); 0 antenna
-violations, 0 unrouted nets. Worst setup slack +3.949 ns at the slow corner
-(ss_100C_1v60) and +12.269 ns at the fast corner (ff_n40C_1v95); worst hold slack +0.809 ns
-slow and +0.257 ns fast. The worst setup path at both corners is the response-accept path,
-y_data through the branch selection and the child's lookup into the walker's copy of the
-node's branch table (`u_walker.node_value`): +3.949 ns at the slow corner. Two pins exceed
-their maximum slew and one its maximum capacitance (not a sign-off target here).
-Gate-level simulation (`make gatesim`) on that layout's final netlist: 18 result words and
-10 lin_chk records as the model expects, every control output known in all 295 cycles.
+## Companion block: lin_solve
+
+lin_solve ([doc/lin_solve.rst](doc/lin_solve.rst)) is its own block, top level `lin_solve`,
+usable alone or beside twig_seq on the same linear-block tap: it captures a window of T tap
+samples and solves on chip, by Gauss-Jordan elimination, for the initial state s(0) and the
+final state s(T) of a GF(2) linear block, bit by bit (UNIQUE or PARTIAL with the mask of
+determined bits), or finds the window INCONSISTENT with every state of the good block (a
+detected fault, with the first contradicting sample and output). It shares no RTL file with
+twig_seq. Parameters N (state bits, 1..16), M (1..8), L (1..8), T_MAX (1..32),
+CAPTURE_TIMEOUT.
+
+- `make test` runs lin_solve's ls_elim and ls_eqgen unit benches and its top-level bench at the
+  defaults (N=8 M=4 L=2 T_MAX=16) and at N=16 M=8 L=8 T_MAX=32: 36 tests at each set, against
+  the model `model/ls_model.py` (galois row reduction of the whole stacked system, checked in
+  pytest against exhaustive search over start states and against the lecture example of
+  "Linear automata essentially without information loss": rank 2, bits 2 and 4 of s(0) and
+  s(T) determined).
+- Figures (`make ls_test`, top-level bench): capture takes T samples in T cycles, none lost or
+  duplicated; the SOLVE header is valid T*m+2n+4 cycles after the SOLVE word is taken
+  (84 at T=16, m=4, n=8; 292 at T=32, m=8, n=16), against the T*m+2n+8 target.
+- Pre-route timing (`make ls_syn`, N=16 M=8 L=8 T_MAX=32, sky130hd, to floorplan): 22,040
+  cells, worst setup slack +6.52 ns at the slow corner, +13.08 ns at the fast one; the
+  one-cycle reduce-and-insert of ls_elim has +11.49 ns, so it is not pipelined.
+- Not run for lin_solve: placement and routing, hold timing, a netlist simulation, coverage,
+  formal proofs and mutants.
 
 ## Known issues
 
+- CI time: `make lint test elab` took about 14 minutes of the 26.5 here (a layout was running
+  beside it; about 9.5 minutes were measured without), over its ten-minute aim; the wide walker
+  bench is the longest leg. The whole `.ci/run` is within its half-hour aim.
+- `narrow_walker/random_b` (seed 802) fails and is listed in `tests/known_failing.txt`: the
+  walker bench's plan of x stalls falls out of step with its own verdict prediction after
+  TIMEOUTs at TIMEOUT_CYC = 2 (it predicts a two-step TIMEOUT where its target took x at t = 2
+  and the walker's one-step TIMEOUT at node 0 matches the stimulus). A bench bug, not found.
+- The walker checks a node's stored weight and the output alphabet in the node's first cycle.
+  An upset of that weight or of the alphabet that lands after that cycle and before the same
+  node's x is taken or its response accepted is used unchecked in that step (a wrong weight
+  sum, or a wrong ILLEGAL_Y decision); it is found at the next node's check, by a VALIDATE
+  re-check of the active bank, or not at all if the experiment ends at that node. Parity sees
+  a single flipped bit per item only; a data bit flipped together with its parity bit is not
+  seen (the soak deposits such double flips and checks the outcome the stored values give).
+- The walker's bound (every experiment ends within NODES*(TIMEOUT_CYC+2) cycles) and the RUN
+  of n offering n verdicts are proved at NODES=4, TIMEOUT_CYC=4, RUN_W=2 only: at the defaults
+  the bound is 8,256 cycles and abc pdr had not decided the RUN-of-n property after several
+  minutes. At the defaults the walker job proves the local properties that give the bound (the
+  node index only rises along an experiment, every experiment leaves its running states only
+  into a verdict), and the simulations check both properties at every parameter set.
+- 151 tests are skipped at the narrow and wide sets (`tb/set_skips.txt`, a reason each): most
+  are directed tests written around default widths; the random tests run at every set.
+  Coverage is measured at the default set only.
+- The soak's stimulus stays out of the windows where the pins leave a cycle-level outcome open
+  (listed in `tb/README.rst`, "Command soak"), and out of three windows where reused top-level
+  bench pieces were wrong (since fixed, the avoidance is still in the soak).
 - The lecture's synchronizing example does not hold for its own Table 1.1 as printed: beta beta
   alpha beta beta (weight 9) also synchronizes {1,2,3}, and exhaustive search confirms 9 as the
   minimum. `model/tests/test_trees.py` checks the lecture's sequence and weight 27 and the true
@@ -123,19 +238,11 @@ Gate-level simulation (`make gatesim`) on that layout's final netlist: 18 result
   weights: 2, 4, 1 for the homing and diagnostic trees (the lecture's 10, 20, 5 divided by 5,
   which keeps the same sequences) and 1, 2, 15 for the synchronizing tree (the lecture's
   w(gamma) = 20 does not fit), so its verdicts carry weight 22 (lecture's sequence) and 9.
-- Only the default parameter set is built and simulated. Two RANGE cases, a node index >= NODES
-  and a RUN count >= 2^RUN_W, cannot be encoded at the defaults and are not tested.
-- The top-level bench uses SystemVerilog classes and probes two internal streams, so it cannot
-  run on the synthesized netlist in Icarus; the gate-level bench `tb/gate` plays one case.
-- `make gatesim_rtl` fails: Icarus Verilog 13 does not parse interface ports (`ctl_bank_if.ctl
-  bank` and the like, in every unit's port list), so the gate-level bench does not run on the
-  RTL; the RTL runs the same scenarios in the Verilator top-level bench (cases
-  `customer_example` and `lin_example`).
-- Not covered by any test, because the specification does not fix the outcome or no unit sends
-  it: ABORT in the very cycle a repeat could start (the walker lets ABORT win); a write in the
-  same cycle as a swap or a validator result in tree_bank; the round-robin start after reset and
-  the order between sources at the top level (only the order within each source is checked);
-  a first lin_chk mismatch in the cycle of a SET_LIN commit.
-- Repeated code: the unit benches each carry their own clock, reset, watchdog and checking
-  helpers, and several benches have long runs of checks of the same shape; no shared bench
-  package has been factored out.
+- `make pnr` on the release RTL had not finished when this was written (antenna repair after a
+  converged detailed route); its routed figures, and `make gatesim` on its final netlist, are
+  open. Release 1.0 waits for them.
+- The top-level bench uses SystemVerilog classes and probes internal streams, so it cannot run
+  on the netlist; the plain gate-level bench `tb/gate` plays one case (customer example and the
+  lin_chk example), and does not exercise READ, quiet RUN, parity or LIN_TEST on the netlist.
+- Repeated code remains: the walker bench has long runs of same-shape checks, and the formal
+  environments repeat the port lists and interface instances of the benches they mirror.
