@@ -214,14 +214,17 @@ module tb_walker #(
       case (timeout_kind)
         0: plan.sx = TIMEOUT_CYC + $urandom_range(0, 3);  // x never taken
         1: plan.mute = 1'b1;  // no response
-        2: plan.lat = TIMEOUT_CYC - plan.sx + $urandom_range(0, 1);  // late: t = T+1 or T+2
+        // late: t = T+1 or T+2 (at least one cycle after x is taken, the earliest response)
+        2: plan.lat = (TIMEOUT_CYC > plan.sx) ? TIMEOUT_CYC - plan.sx + $urandom_range(0, 1) : 1;
         default: begin  // x taken at t = T: the response cannot be in time
           plan.sx  = TIMEOUT_CYC - 1;
           plan.lat = 1;
         end
       endcase
-    end else if ($urandom_range(0, 999) < pr_boundary_permille) begin
-      plan.lat = TIMEOUT_CYC - plan.sx - 1;  // accepted at t = T: in time
+    end else if ($urandom_range(0, 999) < pr_boundary_permille && plan.sx + 2 <= TIMEOUT_CYC) begin
+      // Accepted at t = T: in time. A response comes one cycle after x is taken at the earliest,
+      // so this needs x taken by t = T-1.
+      plan.lat = TIMEOUT_CYC - plan.sx - 1;
     end
     if ($urandom_range(0, 99) < pr_illegal_pct) plan.yforce = $urandom_range(0, NRESP - 1);
     if (plan.sx >= 1 && plan.sx < TIMEOUT_CYC && $urandom_range(0, 99) < pr_stray_take_pct) begin
