@@ -11,7 +11,7 @@ The specification is [doc/spec.rst](doc/spec.rst) (version 1.0): block diagram, 
 ports, command and result encodings, timing diagrams, error policy, invariants and the proved
 properties. The test plan is [doc/test_plan.rst](doc/test_plan.rst).
 
-## Release 1.0 features
+## Release 1.0
 
 twig_seq has the units of the specification (cmd_rx, tree_bank, validator, walker, lin_chk,
 res_tx) and the features of release 1.0:
@@ -28,10 +28,10 @@ res_tx) and the features of release 1.0:
 - the SET_LIN commit waits for an untaken LIN_MISMATCH report, so the first mismatch of every
   configuration gets its verdict.
 
-Release status: every feature, test, coverage, formal and mutant figure below is in; the
-sign-off layout of this RTL (`make pnr`) is still open (see the known issues), so the block
-is not yet declared released. After 1.0, twig_seq takes fixes only; new function goes into
-companion blocks. The first companion, lin_solve, is in this repository (see below).
+This is release 1.0 of twig_seq: every feature above is in, CI runs lint, test, elab,
+coverage, formal and mutants, and the release layout and gate-level test pass (figures
+below). After 1.0, twig_seq takes fixes only; new function goes into companion blocks. The
+first companion, lin_solve, is in this repository (see below).
 
 ## Repository
 
@@ -165,19 +165,21 @@ Figures, printed by the tests named:
   u2 = y2(0)+y2(1) (SET_LIN_ROW masks 0x81 and 0x22) by Gaussian elimination, u(0) = (1,0)
   reconstructed from y(0) = (1,0,0,0), y(1) = 0.
 
-Layout and gate level (outside CI): `make pnr NUM_CORES=4` on this release RTL
-(started at 04:20 on a shared machine): 199,302 um^2 of cells after synthesis, 40 % core
-utilisation (CORE_UTILIZATION 40); after global route a worst setup slack of +1.37 ns (slow
-corner, ss_100C_1v60) and no hold violation; the detailed router reached 0 violations after
-its optimisation iterations, and its antenna-repair rounds were still running when this was
-written, so no routed result, post-route slack or DRC count is claimed for this RTL (see the
-known issues). `make gatesim` with `GATE_NETLIST=` that run's synthesized netlist
-(`results/.../1_2_yosys.v`): 18 result words and 10 lin_chk records as the model expects, every
-control output known in all 295 cycles out of reset, from X; `make gatesim_rtl` passes the same
-bench on the RTL. The first landing's RTL was taken through the whole flow by the same
-settings: every net routed, 0 router DRC and antenna violations, worst setup slack +3.949 ns
-slow / +12.269 ns fast, worst hold +0.809 ns slow / +0.257 ns fast, the response-accept path
-the worst setup path, and `make gatesim` passed on its final netlist.
+Layout and gate level (outside CI), on this release RTL: `make pnr NUM_CORES=4` then
+`make pnr_report` (105 minutes of flow on a shared 8-core machine), at 20 ns with 4 ns on
+every other port: 22,698 cells after synthesis, 30,253 standard cells in the final layout,
+227,929 um^2 of cells, 46.1 % utilisation (CORE_UTILIZATION 40). Every net routed, 0 router
+DRC violations (the detailed router converged, then three rounds of antenna repair, 52, 7 and
+2 violations found and repaired, each re-routed to 0). Worst setup slack +1.978 ns at the slow
+corner (ss_100C_1v60) and +11.618 ns at the fast corner (ff_n40C_1v95); worst hold slack
++0.749 ns slow and +0.235 ns fast. The worst setup path at both corners is the response-accept
+path, y_data through the branch selection and the child's lookup into the walker's copy of the
+node's branch table. 15 pins exceed their maximum slew and 3 their maximum capacitance (not a
+sign-off target here; see the known issues). `make gatesim` on that layout's final netlist, in
+Icarus from X with the sky130_fd_sc_hd cell models: 18 result words and 10 lin_chk records as
+the model expects, every control output known in all 295 cycles out of reset; `make
+gatesim_rtl` passes the same bench on the RTL. The first landing's RTL had also been routed
+clean by the same settings (+3.949 ns setup slack at the slow corner).
 
 ## Companion block: lin_solve
 
@@ -237,9 +239,9 @@ CAPTURE_TIMEOUT.
   weights: 2, 4, 1 for the homing and diagnostic trees (the lecture's 10, 20, 5 divided by 5,
   which keeps the same sequences) and 1, 2, 15 for the synchronizing tree (the lecture's
   w(gamma) = 20 does not fit), so its verdicts carry weight 22 (lecture's sequence) and 9.
-- `make pnr` on the release RTL had not finished when this was written (antenna repair after a
-  converged detailed route); its routed figures, and `make gatesim` on its final netlist, are
-  open. Release 1.0 waits for them.
+- The routed layout has 15 pins over their maximum slew (by at most 0.15 ns over 1.5 ns) and 3
+  over their maximum capacitance; timing is met at both corners with them, and `make
+  pnr_report` lists but does not fail on them.
 - The top-level bench uses SystemVerilog classes and probes internal streams, so it cannot run
   on the netlist; the plain gate-level bench `tb/gate` plays one case (customer example and the
   lin_chk example), and does not exercise READ, quiet RUN, parity or LIN_TEST on the netlist.
