@@ -239,6 +239,13 @@ CAPTURE_TIMEOUT.
   weights: 2, 4, 1 for the homing and diagnostic trees (the lecture's 10, 20, 5 divided by 5,
   which keeps the same sequences) and 1, 2, 15 for the synchronizing tree (the lecture's
   w(gamma) = 20 does not fit), so its verdicts carry weight 22 (lecture's sequence) and 9.
+- The response-accept path (y_data through the branch selection and the child's lookup into
+  the walker's branch-table copy) is the worst setup path and grew with the release: its
+  arrival at the slow corner is 19.52 ns after routing against 17.42 ns for the first
+  landing's RTL, although the parity checks were placed off it; the cause is not pinned down
+  (the child-index net fans out to 35 and then 83 loads). Its +1.978 ns slack includes about
+  1.8 ns of clock-tree insertion delay at the capturing flop, as the input delay is taken
+  from the ideal clock edge; without that credit the margin would be about +0.17 ns.
 - The routed layout has 15 pins over their maximum slew (by at most 0.15 ns over 1.5 ns) and 3
   over their maximum capacitance; timing is met at both corners with them, and `make
   pnr_report` lists but does not fail on them.
