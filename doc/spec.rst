@@ -2,8 +2,9 @@
 twig-seq: experiment sequencer
 =====================================
 
-:Version: 1.0 (release hardware: readback, bank parity, fail output and quiet RUN, lin_chk
-          self-test)
+:Version: 2.0 (walker successor prefetch and checked copies, failure trace, interrupt,
+          periodic in-field check, 100 MHz target). Every 1.0 command, word and cycle figure
+          stays valid unless this version changes it.
 
 .. contents::
    :local:
@@ -27,48 +28,81 @@ path, homing and diagnostic trees are conditional. lin_chk is the
 reconstruction circuit of the lecture "Linear automata essentially without
 information loss" of the same book.
 
-One clock ``clk`` (50 MHz on sky130hd), one synchronous active-low reset
-``rst_n`` already synchronized by the SoC. No clock-domain crossing.
+One clock ``clk`` (target 100 MHz on sky130hd at the slow corner; 50 MHz is
+the floor every release closes), one synchronous active-low reset ``rst_n``
+already synchronized by the SoC. No clock-domain crossing.
+
+Release 2.0 adds, for unattended use in the field: a *failure trace* that
+keeps the node, symbol and response of every step of a chosen experiment; a
+registered, maskable *interrupt* ``irq``; and a *periodic in-field check*
+that runs a quiet RUN every period and speaks only when something fails.
+The walker's response-accept cycle no longer reads the tree bank: the
+successors of the current node are prefetched into registers in the node's
+first cycle, and the symbol weights and the output alphabet are used only
+from parity-checked copies taken at experiment start.
 
 Block diagram
 =============
 
 ::
 
-                 +---------------------------------------------------------------+
-   cmd --------->|  cmd_rx  --ctl_bank_if------------>  tree_bank                 |
-                 |   |  |  \                            ^  ^     |               |
-                 |   |  |   `--ctl_val_if--> validator -+  |     | walk_bank_if  |
-                 |   |  |                  (val_bank_if)   |     v               |
-                 |   |  `--ctl_walk_if-----------------> walker <====> x / y  ---|--> x, <-- y
-                 |   `-----ctl_lin_if--> lin_chk <--------------------- lin tap --|<-- lin_*
-                 |   |                      |  \                                  |--> lin_rec_*, lin_alarm
-                 |   | word_stream_if       |   `-- word_stream_if                |
-                 |   v                      v                                     |
-                 |  res_tx <--------------- word_stream_if (walker verdicts)      |
-                 +---|-----------------------------------------------------------+
-                     v
-                    res
+                 +--------------------------------------------------------------------+
+   cmd --------->|  cmd_rx  --ctl_bank_if------------>  tree_bank                      |
+                 |  | | | \                             ^  ^     | walk_bank_if       |
+                 |  | | |  `--ctl_val_if--> validator --+  |     | (main port and     |
+                 |  | | |                 (val_bank_if)    |     v  2^Y_W candidate  |
+                 |  | | `--ctl_walk_if------------------> walker    header ports)    |
+                 |  | |                                   ^ |  ^ <====> x / y  -----|--> x, <-- y
+                 |  | +--ctl_per_if--> period_tmr --walk_per_if  |                   |
+                 |  | +--ctl_trace_if--> trace_buf <--walk_trace_if                  |
+                 |  | +--ctl_irq_if----> irq_ctl <== irq_evt_if (walker, cmd_rx,     |--> irq
+                 |  |                       ^        period_tmr, trace_buf, lin_alarm) |
+                 |  `--ctl_lin_if--> lin_chk <------------------------- lin tap -----|<-- lin_*
+                 |  |                   |                                            |--> lin_rec_*, lin_alarm
+                 |  v word_stream_if    v word_stream_if                             |
+                 |  res_tx <------------------ word_stream_if (walker verdicts)      |
+                 +--|-----------------------------------------------------------------+
+                    v
+                   res
 
 ======================  =============  ===========  ===========================================
 interface               from           to           carries
 ======================  =============  ===========  ===========================================
 ``ctl_bank_if``         cmd_rx         tree_bank    shadow writes, CLEAR, swap request/ack,
                                                     active pointer, validated flags
-``walk_bank_if``        walker         tree_bank    read port on the walker's bank (with parity
-                                                    bits), swap pending, walker idle, active
-                                                    bank validated, bank-error strobe
+``walk_bank_if``        walker         tree_bank    main read port on the walker's bank (with
+                                                    parity bits), 2^Y_W candidate header
+                                                    ports on the same bank, swap pending,
+                                                    walker idle, active bank validated,
+                                                    bank-error strobe
 ``val_bank_if``         validator      tree_bank    bank-selectable read port (with parity
                                                     bits), validated-flag write on the bank read
 ``ctl_val_if``          cmd_rx         validator    start with bank operand and budget, done
                                                     with result; READ requests and their data
-``ctl_walk_if``         cmd_rx         walker       RUN (count, quiet), ABORT, budget, fail
-                                                    clear; busy, state, repeats, stray count,
-                                                    fail, bank-error event
+``ctl_walk_if``         cmd_rx         walker       RUN (count, quiet, periodic), ABORT,
+                                                    budget, fail clear; busy, state, repeats,
+                                                    stray count, fail, bank-error event
 ``ctl_lin_if``          cmd_rx         lin_chk      row staging, commit request with k and its
                                                     acknowledge, self-test arm; armed, alarm,
                                                     mismatch count, readback of rows, k and
                                                     the armed injection
+``ctl_per_if``          cmd_rx         period_tmr   period write, periodic arm (count, stop on
+                                                    fail), ABORT; active, pending, period and
+                                                    the three period counters for READ
+``walk_per_if``         period_tmr     walker       periodic active, start of a period's RUN
+                                                    with its count; RUN idle, RUN end with
+                                                    failed and cut flags
+``ctl_trace_if``        cmd_rx         trace_buf    trace mode write (re-arm); READ of the
+                                                    trace header and of one entry
+``walk_trace_if``       walker         trace_buf    experiment start, one record per step
+                                                    (node, x, y), experiment end with its
+                                                    verdict fields and index in the RUN
+``ctl_irq_if``          cmd_rx         irq_ctl      mask write, write-one-to-clear; status,
+                                                    mask and ``irq`` for READ
+``irq_evt_if``          walker,        irq_ctl      one-cycle event strobes, one per interrupt
+                        cmd_rx,                     source, and the ``lin_alarm`` level
+                        period_tmr,
+                        trace_buf
 ``word_stream_if`` x3   cmd_rx,        res_tx       32-bit result words, valid/ready
                         walker,
                         lin_chk
@@ -123,7 +157,7 @@ Ports
 =====================  ===  ==========  ==============================================
 port                   dir  width       meaning
 =====================  ===  ==========  ==============================================
-``clk``                in   1           clock, 50 MHz
+``clk``                in   1           clock, 100 MHz target, 50 MHz floor
 ``rst_n``              in   1           synchronous reset, active low
 ``cmd_valid``          in   1           command word valid
 ``cmd_ready``          out  1           command word taken when both high
@@ -148,11 +182,14 @@ port                   dir  width       meaning
 ``busy``               out  1           a RUN is in progress
 ``fail``               out  1           sticky: a walker verdict other than OK was made;
                                         cleared by CLEAR_FAIL
+``irq``                out  1           interrupt, level: OR of the sticky interrupt
+                                        status bits under their mask (see "irq_ctl")
 =====================  ===  ==========  ==============================================
 
 Every output comes from a register. No path runs combinationally from an
 input port to an output port. After reset: ``cmd_ready`` high, ``res_valid``,
-``x_valid``, ``lin_rec_valid``, ``lin_alarm``, ``busy`` and ``fail`` low,
+``x_valid``, ``lin_rec_valid``, ``lin_alarm``, ``busy``, ``fail`` and ``irq``
+low,
 ``y_ready`` high from the first cycle after reset.
 
 The x stream is valid/ready with two exceptions, both ends of an experiment:
@@ -230,19 +267,49 @@ SET_LIN_ROW  0x7       row [26:24], mask [23:0]                                 
 SET_LIN      0x8       k [3:0]                                                      k > K_MAX
 VALIDATE     0x9       active [0]: 0 the shadow bank, 1 the active bank
 SWAP         0xA       none
-RUN          0xB       quiet [12], n [7:0]                                          n = 0, n >= 2^RUN_W
+RUN          0xB       stop [14], periodic [13], quiet [12], n [7:0]                n = 0, n >= 2^RUN_W
 ABORT        0xC       none
 STATUS       0xD       none
 READ         0xE       bank [27], row [26:24], item [23:21], node [20:16],          per item: node >= NODES, y >= 2^Y_W, x >= 2^X_W, row >= L (only the fields the item uses)
                        y [15:12], x [11:8]
 CLEAR_FAIL   0xF, 0x0  sub-opcode [27:24] = 0
 LIN_TEST     0xF, 0x1  sub-opcode [27:24] = 1, bits [7:0]                           bits = 0, a set bit at or above L
-(unknown)    0xF, 0x2  sub-opcode [27:24] = 2..15                                   UNKNOWN_OP error
+TRACE_MODE   0xF, 0x2  sub-opcode 2, mode [1:0]: 0 OFF, 1 FIRST_FAIL, 2 LAST_FAIL,
+                       3 ALL
+IRQ_MASK     0xF, 0x3  sub-opcode 3, mask [15:0] (bit per source, see "irq_ctl")    a set bit at or above IRQ_N (9)
+IRQ_CLEAR    0xF, 0x4  sub-opcode 4, bits [15:0]; a 1 clears that status bit        a set bit at or above IRQ_N (9)
+SET_PERIOD   0xF, 0x5  sub-opcode 5, period [23:0] in cycles                        period < PERIOD_MIN (64), 0 included
+READ_EXT     0xF, 0x6  sub-opcode 6, item [23:20], index [4:0]                      item > 8; TRACE_ENTRY: index >= NODES
+(unknown)    0xF, 0x7  sub-opcode [27:24] = 7..15                                   UNKNOWN_OP error
              .. 0xF
 ===========  ========  ===========================================================  ==================================================================================
 
-Opcode 0xF is a page of sub-commands selected by ``[27:24]``; only sub-opcodes
-0 and 1 are defined, the others are unknown opcodes.
+Opcode 0xF is a page of sub-commands selected by ``[27:24]``; sub-opcodes
+0 to 6 are defined (2 to 6 since version 2.0), 7 to 15 are unknown opcodes.
+
+RUN's periodic bit starts a periodic in-field check (see "period_tmr"): a
+RUN of n is quiet whatever bit 12 says, and with stop = 1 the check ends
+after its first failing period. Without periodic, bit 14 is reserved.
+
+READ_EXT items (``[23:20]``), all answered by an extended report (see
+"Result words"):
+
+====  ===============  ======================================================
+item  name             answers
+====  ===============  ======================================================
+0     TRACE_HDR        mode, kept, frozen, sequence, status, RUN index and
+                       length of the kept trace
+1     TRACE_VERDICT    leaf and weight sum of the kept trace's verdict
+2     TRACE_ENTRY      entry ``index`` of the kept trace: node, x, y
+3     IRQ              interrupt status, mask and the ``irq`` output
+4     PERIOD           the period register
+5     PER_DONE         period RUNs ended since reset (saturating, 24 bits)
+6     PER_FAILED       period RUNs that had a non-OK verdict (saturating)
+7     PER_OVERRUN      period starts that found the previous RUN still going
+                       or not yet started (saturating)
+8     STATE2           periodic check active, start pending, stop flag and
+                       count; trace mode, kept, frozen and recording
+====  ===============  ======================================================
 
 READ items (``[23:21]``) and the fields each uses:
 
@@ -299,6 +366,17 @@ READ           one report word with the item named, showing every earlier comman
 CLEAR_FAIL     clears the ``fail`` output and the sticky bank-error bit of STATUS
 LIN_TEST       arms lin_chk's one-shot self-test: the next checked record has the given
                bits of its reconstructed input inverted (see "lin_chk")
+TRACE_MODE     sets the trace mode and re-arms the trace: the kept trace and the frozen
+               flag are cleared (see "trace_buf")
+IRQ_MASK       sets the interrupt mask (1 = the source raises ``irq``); 0 out of reset
+IRQ_CLEAR      clears the interrupt status bits given (write-one-to-clear); an event at
+               the same edge keeps its bit set
+SET_PERIOD     the period of the periodic check in cycles, start to start; reset value
+               2^24-1; takes effect at the next period start
+READ_EXT       one extended report word with the item named, showing every earlier
+               command's effect
+RUN periodic   starts the periodic check: a quiet RUN of n now and one every period
+               (see "period_tmr"); refused with PERIODIC while a check is active
 =============  ==============================================================================
 
 Command flow
@@ -308,7 +386,8 @@ cmd_rx takes at most one word per cycle. ``cmd_ready`` is registered. It is
 low while a taken command is still in progress:
 
 * a command that produces a word (error, VALIDATE report, STATUS report,
-  READ report) holds ``cmd_ready`` low until res_tx has taken the word;
+  READ or READ_EXT report) holds ``cmd_ready`` low until res_tx has taken
+  the word;
 * VALIDATE holds it low until the validator has answered and its report is
   taken;
 * SWAP holds it low until the pointer has flipped (``swap_ack``);
@@ -316,8 +395,11 @@ low while a taken command is still in progress:
   waits while lin_chk holds an untaken LIN_MISMATCH report (see "lin_chk").
 
 All other commands (writes, SET_WEIGHT, SET_YALPHA, SET_BUDGET,
-SET_LIN_ROW, RUN, ABORT, NOP, CLEAR_FAIL, LIN_TEST) leave ``cmd_ready``
-high, so a stream of them runs at one word per cycle. Nothing is reordered.
+SET_LIN_ROW, RUN, ABORT, NOP, CLEAR_FAIL, LIN_TEST, TRACE_MODE, IRQ_MASK,
+IRQ_CLEAR, SET_PERIOD) leave ``cmd_ready`` high, so a stream of them runs
+at one word per cycle. Nothing is reordered. A periodic check does not
+stall the command stream: every command but RUN runs during it as it does
+between RUNs.
 
 Because READ, VALIDATE and SWAP each hold the command stream until they are
 done, a READ or a VALIDATE is always wholly before or wholly after a swap:
@@ -327,8 +409,18 @@ cycle the validator starts, and READ names its bank absolutely.
 
 cmd_rx acts on the units through registered one-cycle strobes: a command
 word taken in cycle e drives its strobe (``wr_valid``, ``run_start``,
-``run_abort``, ``row_wr``, ``start``, ``fail_clr``, ``inj_arm``, and the READ
-request) in cycle e+1, and the unit acts at the end of cycle e+1. SET_LIN
+``run_abort``, ``row_wr``, ``start``, ``fail_clr``, ``inj_arm``, the READ
+request, and since 2.0 ``mode_wr``, ``mask_wr``, ``clr``, ``period_wr`` and
+``arm``) in cycle e+1, and the unit acts at the end of cycle e+1. A periodic
+RUN drives ``run_start`` (with ``run_periodic``) and ``arm`` together, and
+ABORT drives ``run_abort`` and period_tmr's ``abort`` together.
+
+The decode keeps the one-cycle figure at 100 MHz by loading the payload
+registers of the strobes (write fields, RUN count, row, k, READ fields,
+self-test bits, mode, mask, period) on every word taken, whatever the
+checks decide: a payload is read only with its strobe, so a rejected word's
+payload is never used, and only the strobes and the state registers (the
+budget among them) wait for the range and state checks. SET_LIN
 raises the level ``commit`` from cycle e+1 until ``commit_ack``; with no
 report held by lin_chk and no first mismatch in cycle e+1 the commit takes
 effect at the end of cycle e+1: lin samples taken up to cycle e+1 belong to
@@ -374,14 +466,19 @@ Result words
 Every result word names its own type in ``[31:30]``, and below that its
 kind, so it can be decoded without knowing which command it answers:
 
-=======  ============  ===============================  ======================
-[31:30]  type          kind field                       sources
-=======  ============  ===============================  ======================
-0        verdict       status ``[29:27]``               walker, lin_chk
-1        error         reason ``[27:24]``               cmd_rx
-2        report        report kind ``[29:27]``          cmd_rx (VALIDATE, READ)
-3        STATUS        none                             cmd_rx
-=======  ============  ===============================  ======================
+=======  =======  ============  ===========================  ========================
+[31:30]  [29:28]  type          kind field                   sources
+=======  =======  ============  ===========================  ========================
+0        any      verdict       status ``[29:27]``           walker, lin_chk
+1        0        error         reason ``[27:24]``           cmd_rx
+1        1        ext. report   item ``[27:24]``             cmd_rx (READ_EXT), 2.0
+1        2, 3     (none)        never sent
+2        any      report        report kind ``[29:27]``      cmd_rx (VALIDATE, READ)
+3        any      STATUS        none                         cmd_rx
+=======  =======  ============  ===========================  ========================
+
+The error word always had ``[29:28]`` = 0, so the extended report of 2.0
+fits beside it without changing any 1.0 word.
 
 Verdict (walker), every status but LIN_MISMATCH and SUMMARY::
 
@@ -461,6 +558,41 @@ returns the committed row as the checker uses it: mask bits at window
 positions ``d >= k`` read 0, and every row reads 0 while k = 0. LIN_K's
 self-test bits and armed flag show a LIN_TEST not yet applied.
 
+Extended reports (cmd_rx, type 1 with ``[29:28]`` = 1, READ_EXT), by item
+``[27:24]``; fields not shown are 0::
+
+   31 30 29 28 27  24 23                                            0
+  +-----+-----+------+----------------------------------------------+
+  | 01  | 01  | item |                  payload                     |
+  +-----+-----+------+----------------------------------------------+
+
+  item 0  TRACE_HDR                     item 1  TRACE_VERDICT
+   23:22 mode, 21 kept, 20 frozen,       23:16 leaf, 15:14 seq,
+   19:18 seq, 17:15 status,              12:0 weight_sum
+   14:7 index, 5:0 length
+
+  item 2  TRACE_ENTRY                   item 3  IRQ
+   23:22 seq, 21 valid, 20:16 node,      23 irq, 20:12 mask,
+   14:10 index, 8 has_y, 7:4 y, 3:0 x    8:0 status
+
+  items 4..7  PERIOD, PER_DONE,         item 8  STATE2
+   PER_FAILED, PER_OVERRUN               23 periodic active, 22 start pending,
+   23:0 value                            21 stop on fail, 20:19 trace mode,
+                                         18 kept, 17 frozen, 16 recording,
+                                         7:0 count n of the periodic RUN
+
+TRACE_HDR, TRACE_VERDICT and TRACE_ENTRY describe the *kept* trace only (see
+"trace_buf"); ``kept`` = 0 means none is held, and then every other field is
+0 and TRACE_ENTRY's ``valid`` is 0. ``valid`` is also 0 for an index at or
+above the kept trace's length. ``seq`` counts the traces kept (modulo 4):
+a host that reads the header and then the entries sees the same ``seq``
+in each word, or knows that a newer trace replaced the one it was reading.
+``status``, ``leaf`` and ``weight_sum`` are the verdict fields of the traced
+experiment, ``index`` its position in its RUN (1 for the first), and
+``length`` its number of steps (its verdict's ``steps``). ``has_y`` = 0
+marks a step whose symbol was taken and whose response never came (TIMEOUT,
+or BANK_ERROR after the symbol was taken); ``y`` is 0 then.
+
 STATUS report (cmd_rx)::
 
    31 30 29 28 27 26 25 24      17 16 15 14 13 12     7 6      0
@@ -506,7 +638,7 @@ status  name            meaning
 ======  =================  ==============================================
 reason  error              command
 ======  =================  ==============================================
-1       UNKNOWN_OP         sub-opcode 2..15 of opcode 0xF
+1       UNKNOWN_OP         sub-opcode 7..15 of opcode 0xF (2..15 in 1.0)
 2       RANGE              a field outside its range (table above)
 3       ACTIVE_BANK        CLEAR, SET_WEIGHT, SET_YALPHA, WR_NODE or
                            WR_BRANCH naming the active bank
@@ -514,11 +646,13 @@ reason  error              command
 5       BUSY               RUN while a RUN is in progress
 6       NO_TREE            RUN while the active bank is not validated
 7       NOT_ARMED          LIN_TEST while lin_chk is disarmed (k = 0)
+8       PERIODIC           RUN (periodic or not) while a periodic check
+                           is active (2.0)
 ======  =================  ==============================================
 
 Checks are made in this order and the first that fails names the reason:
 UNKNOWN_OP, RANGE, then the state checks (ACTIVE_BANK; NOT_VALIDATED;
-BUSY before NO_TREE; NOT_ARMED).
+PERIODIC before BUSY before NO_TREE; NOT_ARMED).
 
 ======  =================  ==============================================
 reason  VALIDATE fail      node reported
@@ -547,6 +681,17 @@ SWAP of an unvalidated shadow bank       error NOT_VALIDATED, no swap         no
 RUN while a RUN is in progress           error BUSY, the running RUN goes on  not affected
 RUN with the active bank not validated   error NO_TREE                        stays idle
 LIN_TEST while lin_chk is disarmed       error NOT_ARMED                      not affected
+RUN while a periodic check is active     error PERIODIC, the check goes on    not affected
+SET_PERIOD below PERIOD_MIN (or 0)       error RANGE, period unchanged        not affected
+READ_EXT of an unknown item, or of a     error RANGE                          not affected
+trace entry index >= NODES
+checked copy of the weights or the       verdict BANK_ERROR at the node the   back to idle,
+alphabet fails parity (any cycle of an   experiment is at, flag cleared, BE   repeats cancelled
+experiment)                              set                                  periodic check ends
+failing period of a periodic check       its non-OK verdicts and SUMMARY,     next period as
+                                         ``fail``, irq PERIOD_FAIL            scheduled
+period start while the previous RUN      overrun counted, irq OVERRUN; the    RUNs never
+still runs (or has not started)          RUN starts when the previous ends    overlap
 tree fault found by VALIDATE (shadow)    fail report, flag cleared, BE set    not affected
                                          for PARITY and TABLE_PARITY
 fault found by a re-check of the active  fail report, flag cleared, BE set    repeats not yet
@@ -580,7 +725,10 @@ checked. Two combinational read ports, each returning stored bits and
 parity bits as they are (the readers check parity): the walker's on
 ``rd_bank`` (the bank the walker latched), and the validator's on its own
 ``rd_bank``, either bank. Both return the node entry, the symbol weights and
-the output alphabet.
+the output alphabet. Beside the walker's main port, 2^Y_W *candidate
+header ports* on the same ``rd_bank``: port y returns used, sync, symbol
+and header parity of the node ``cand_node[y]`` names (see "walker",
+successor prefetch). Every read port is a plain multiplexer on the flops.
 
 Swap: cmd_rx holds ``swap_req`` until ``swap_ack``. tree_bank raises
 ``swap_ack`` (combinational) and flips the pointer at the same edge in a
@@ -635,7 +783,10 @@ checks the parity of the symbol weights and the output alphabet
 
 Then node 0 must be used (NO_ROOT) and h(0) must not exceed the budget
 (OVER_BUDGET). The first fault found, in the order of the pass, ends the
-pass. ``done`` follows within NODES+2 cycles of ``start``. At ``done`` the
+pass. ``done`` follows within NODES+3 cycles of ``start`` (NODES+2 in 1.0:
+the heaviest-path compare with the budget has its own pipeline stage since
+2.0, as the sum, the forwarding and the compare did not fit one 10 ns
+cycle). At ``done`` the
 validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
 checked (see tree_bank for what a pass or a fail does to the flag). cmd_rx
 stalls commands during the pass, so no write reaches the bank under it; a
@@ -660,42 +811,89 @@ walker
 ------
 
 State per experiment: the bank (latched at start), the current node, the
-weight sum, the step count, the timeout counter, and the flopped copy of
-the current node's entry (header, all branch slots and their parity bits).
+headroom (the budget taken at start less the weights applied), the weight
+sum, the step count, the timeout counter, the current node's header, the
+*checked copies* of the bank's symbol weights and output alphabet with
+their parity bits, and the *candidate table*: one candidate per response
+value y, prefetched in the node's first cycle.
 
 ::
 
               run_start or repeats left, !swap_pending, active bank validated:
-              latch bank and budget, read node 0, budget check
+              latch bank, budget, weight and alphabet copies, read node 0, budget check
    IDLE  ------------------------------------------------------+
     ^                                                          |
     |     root unused or x(root) over budget ---> CHECK -------|-----------> VERDICT
     |                                                          v  x_valid      |
     |                                                       WAIT_X --(t = T)-->|
-    |                       parity error in the entered node ---(first cycle)->|
+    |              first cycle: prefetch the candidates;       |               |
+    |              parity error in the entered node ---------->|-------------->|
     |                                                          |  x taken      |
     |                                                          v               |
     |                                                       WAIT_Y --(t = T)-->|
     |                                                          |  y accepted   |
     |                   CHILD within budget: next x valid      |               |
     |                   in the next cycle  <-------------------+               |
-    |                   ILLEGAL_Y / NONE / LEAF -------------------------------->|
+    |                   ILLEGAL_Y / NONE / LEAF / candidate parity error ------>|
     |                   CHILD unused or over budget ---> CHECK ----------------->|
+    |       a copy fails parity in any cycle of the experiment --------------->|
     |                                                                          |
     +------------------ verdict taken by res_tx (quiet RUN: see below) --------+
 
-The start decision, the read of node 0 on the active bank and its budget
-check all happen in the IDLE cycle that sees the start, so x is valid in
-the next cycle. The walker's read port addresses the active pointer in
-IDLE and its latched bank in every other state.
+The start decision, the read of node 0 on the active bank, its budget
+check and the latch of the weight and alphabet copies all happen in the
+IDLE cycle that sees the start, so x is valid in the next cycle. The
+walker's main read port addresses node 0 of the active pointer in IDLE and
+the current node of its latched bank in every other state: its address
+never depends on ``y_data``.
 
 At each node, before presenting x: if sum + w(x) > budget, the experiment
 ends with BUDGET at this node and x is not presented; sum = budget is
 allowed. A response is accepted only from the cycle after x was taken.
 The response is checked against the output alphabet first (ILLEGAL_Y, at a
 sync node too), then selects the branch (branch 0 at a sync node). For
-CHILD, the child's lookup, weight and budget check happen in the cycle the
-response is accepted, and the child's x is valid in the next cycle.
+CHILD, the child's x is valid in the cycle after the response is accepted.
+
+Successor prefetch. In the first cycle at a node (t = 1 in WAIT_X, the
+*entry cycle*) the main port returns the node's branch slots, and for each
+response value y the walker's candidate port y reads the header of the node
+that slot y names (at a sync node every port reads the node branch 0
+names). At the end of the entry cycle candidate y is registered:
+
+=================  ==================================================================
+field              meaning
+=================  ==================================================================
+kind, value, par   branch slot y of the current node as stored (branch 0 at a sync
+                   node), with its parity bit
+in_range           value < NODES and value > current node (the walker's own guard)
+c_used, c_sync,    header of the node ``value`` names, as read on port y, with its
+c_sym, c_par       parity bit (meaningful for CHILD only)
+over               w(c_sym) > headroom - w(x of the current node), both weights
+                   from the checked copy: the child's budget check, made before the
+                   current node's symbol is even taken
+=================  ==================================================================
+
+The *response-accept cycle* is then: ``y_data``, the alphabet copy's bit y,
+a 2^Y_W-to-1 select of candidate y, and the state decision (ILLEGAL_Y;
+LEAF: OK; NONE or not ``in_range``: NO_MATCH at the current node; CHILD
+with ``c_used`` = 0: CHECK for NO_MATCH; with ``over``: CHECK for BUDGET;
+otherwise the child is entered: its header and x come from the candidate).
+No bank read, adder or compare follows the select. Candidates are loaded
+only in the entry cycle and held until the response: an upset that lands in
+a bank entry after it was read does not reach this experiment (a later
+experiment or a VALIDATE re-check finds it).
+
+Candidate form. The candidates hold the successor's header only; its
+branch slots are read on the main port in the successor's own entry cycle.
+Full-entry candidates (each with its successor's 2^Y_W branch slots) would
+need 2^Y_W read ports of a whole node entry instead of a header. At the
+defaults a header is 5 bits with parity and an entry 37, so the four
+header-only ports and candidates cost about a seventh of the full-entry
+ones (the multiplexers of a port grow with the bits it returns, 64 entries
+deep); the price is one more bank read in series in the entry cycle (main
+port, then the candidate ports), which is not the accept cycle. At the
+wide set (Y_W = 4) full-entry candidates would be 16 ports of 183 bits.
+The measured cell counts are in the README ("What has been run").
 
 The walker does not rely on VALIDATE for its own safety. A CHILD branch
 naming a node at or above NODES, an unused node, or a node not above the
@@ -704,26 +902,46 @@ unused root ends it with NO_MATCH at node 0. Node indices therefore rise
 along every path and an experiment applies at most NODES symbols, whatever
 the bank holds.
 
-Parity checks. The walker checks every stored bit an experiment uses
-before the verdict that depends on it, and never in the cycle a response is
-accepted, so the checks add nothing to the response-accept path:
+Parity checks. The walker checks every stored bit an experiment uses, from
+its own registers or from a read addressed by them, before the verdict that
+depends on it and never after the select of the response-accept cycle:
 
-* Entered node. In the first cycle after a node is entered (the first cycle
-  its x is valid) the walker checks, from registers, the node's header and
-  every branch slot of its flopped copy, the stored weight of its symbol
-  and the output alphabet. A fault ends the experiment with BANK_ERROR at
-  that node at the end of that cycle. If x is not taken in that cycle it is
-  withdrawn; if it is taken, it counts as applied (steps + 1, weight_sum +
-  the stored weight) and its response, when it comes, is stray.
+* Checked copies. The symbol weights and the output alphabet are latched
+  with their parity bits at experiment start and used only from these
+  copies (budget checks, the weight sum, the alphabet check). Every weight
+  and the alphabet are checked in every cycle of the experiment (WAIT_X,
+  WAIT_Y, CHECK), so a fault in the table read at start ends the experiment
+  with BANK_ERROR at the root in its first cycle, and an upset of a copy
+  during the experiment ends it at the node it is at, at the end of that
+  cycle. A fault in a symbol no node uses counts too: the table is
+  corrupt. In the accept cycle the check comes from registers, beside the
+  select, not after it.
+* Entered node. In the entry cycle the walker checks its header (from its
+  registers, loaded from the candidate or, for the root, from the start
+  read) and every branch slot as the main port returns it. A fault ends
+  the experiment with BANK_ERROR at that node at the end of that cycle. If
+  x is not taken in that cycle it is withdrawn; if it is taken, it counts
+  as applied (steps + 1, weight_sum + its weight) and its response, when it
+  comes, is stray.
+* Candidate. In the accept cycle the selected candidate's branch slot is
+  checked again from the candidate register (its parity is computed from
+  registers for every candidate and selected with it), so a candidate that
+  differs from the slot it was read from ends the experiment with
+  BANK_ERROR at the current node. The response of that cycle is the step's
+  response (it is not stray).
 * A node decided on but not entered. An experiment that would end at the
   root or at a child without entering it (unused root or child: NO_MATCH;
   root or child over budget: BUDGET) first spends one CHECK cycle on that
-  node's header and, for BUDGET, the weight compared. A fault turns the
-  verdict into BANK_ERROR at that node; otherwise the verdict is the one
-  decided. This adds one cycle to those verdicts only. A CHILD value at or
-  above NODES, or not above the current node, is judged from the current
-  node's own (already checked) copy and ends in NO_MATCH at once, without
+  node's header (from the start read or the candidate) and the copies. A
+  fault turns the verdict into BANK_ERROR at that node; otherwise the
+  verdict is the one decided. This adds one cycle to those verdicts only. A
+  CHILD value at or above NODES, or not above the current node, is judged
+  from the candidate's ``in_range`` and ends in NO_MATCH at once, without
   CHECK, whether or not the named node is used.
+
+The walker's other registers (state, counters, the decision bits
+``in_range`` and ``over``) are control state, not stored items: parity
+covers what is copied from the bank.
 
 A BANK_ERROR clears the validated flag of the walker's bank
 (``bank_err``, a one-cycle strobe at the edge the verdict is made, and
@@ -765,6 +983,42 @@ latency as a verdict.
 OK (shown or not, BANK_ERROR included; lin_chk's LIN_MISMATCH does not set
 it) and falls only at a CLEAR_FAIL strobe, unless a non-OK verdict is made
 at the same edge: then it stays high. Reset clears it.
+
+Periodic RUNs. A RUN is *periodic* when it was started by a RUN word with
+the periodic bit (``run_start`` with ``run_periodic``) or by period_tmr's
+``start``; a periodic RUN is quiet. It sends its SUMMARY only if one of
+its verdicts was not OK, or if it is the *last* RUN of the periodic check:
+the check is no longer active when the RUN ends (``active`` low), an ABORT
+strobe comes in the cycle it ends, or its repeats were cancelled because
+the active bank lost its validation. A periodic RUN whose verdicts were
+all OK and that is not the last ends without a word. An ABORT while the
+check is active and no RUN is in progress makes the walker send one SUMMARY
+with every field 0, the end word of the check.
+
+The walker tells period_tmr (``walk_per_if``): ``run_idle``, high in a
+cycle in which no RUN is in progress and no word is held, so a ``start``
+would begin a RUN now; ``run_end``, a strobe at the edge a RUN ends (its
+last word taken, or the boundary at which it ends without a word; also the
+all-zero SUMMARY after ABORT), with ``run_failed`` (a verdict of the RUN was
+not OK) and ``run_cut`` (the RUN ended before all its experiments, by ABORT
+or a cancellation, or it is the all-zero SUMMARY). ``busy`` is high while a
+RUN is in progress or the periodic check is active, and until the check's
+last word is taken.
+
+Trace port. The walker reports to trace_buf (``walk_trace_if``), from
+registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
+every experiment; ``step_valid`` in the cycle after a step closes, with the
+node, the symbol and the response (``has_y`` = 0 when the symbol was taken
+but the experiment ended before its response: TIMEOUT, or BANK_ERROR in the
+cycle the symbol was taken or later); and ``exp_end`` in the cycle after the
+verdict is made, with the verdict's status, leaf, weight sum and steps and
+the experiment's index in its RUN (1 for the first). A step closes when its
+response is accepted, or when the experiment ends after the step's symbol
+was taken. A symbol never taken (TIMEOUT waiting for ``x_ready``, BANK_ERROR
+with x withdrawn, BUDGET) makes no step. A quiet RUN reports the same as a
+loud one. The last ``step_valid`` of an experiment may share its cycle with
+``exp_end``; ``exp_start`` never shares a cycle with the previous
+experiment's ``exp_end``.
 
 Timeout
 ~~~~~~~
@@ -837,6 +1091,114 @@ cycle, once per sample, never stalled.
   windows, the alarm, the count and any armed injection.
 * k = 0: every record is unchecked, no alarm.
 
+period_tmr
+----------
+
+The periodic in-field check. Registers: the period P (24 bits, SET_PERIOD,
+reset value 2^24-1, PERIOD_MIN = 64), ``active``, ``pending`` (a period's
+RUN waits to start), ``per_run`` (the RUN in progress is a period's), the
+RUN count n and the stop flag, a down-counter, and three saturating 24-bit
+counters: periods done, periods failed, overruns.
+
+* Arm: a RUN word with the periodic bit taken in cycle e strobes ``arm``
+  (with n and stop) and the walker's ``run_start`` in e+1. The first RUN
+  starts at once, like any RUN; at the end of e+1 ``active`` and
+  ``per_run`` are set and the counter is loaded with P-1.
+* Period start: the cycle in which the counter is 0, every P cycles after
+  the arm strobe (start to start); the counter is reloaded with the period
+  register's value then, so a SET_PERIOD takes effect from the next period
+  start. If in that cycle the walker is ``run_idle``, no start is
+  ``pending`` and no ABORT strobe is seen, period_tmr drives ``start``
+  (with n) in that same cycle and the walker begins the RUN. Otherwise the
+  start is an *overrun*: the overrun counter and irq OVERRUN count it and
+  ``pending`` is set. At most one start is pending, and each period start
+  that finds one pending is an overrun too.
+* Pending start: in any cycle with ``pending``, ``run_idle`` and no ABORT,
+  ``start`` is driven and ``pending`` clears. RUNs therefore never overlap:
+  the delayed RUN begins in the cycle the previous one has ended (its last
+  word taken), and the period grid is not moved.
+* RUN end (``run_end`` with ``per_run``): periods done + 1; with
+  ``run_failed`` periods failed + 1 and irq PERIOD_FAIL. The check ends
+  (``active`` and ``pending`` clear) when the RUN was ``run_cut``, or failed
+  with the stop flag set.
+* ABORT (``abort`` strobe, with the walker's ``run_abort``): ``active`` and
+  ``pending`` clear at once. The running RUN, if any, ends after its
+  running experiment with its SUMMARY; with none running the walker sends
+  the all-zero SUMMARY.
+* irq RUN_DONE is raised by period_tmr at every ``run_end`` after which no
+  check is active: every RUN outside a periodic check, and the last RUN
+  (or the all-zero SUMMARY) of a check.
+
+A period in which every experiment ends OK sends no word. The walker's
+``fail`` and irq VERDICT rise with each non-OK verdict as for any RUN.
+
+::
+
+  cycle      | e+1 |      ...      |e+1+P|     ...     |e+1+2P| ... |  r  | r+1 |
+  arm/start  |‾‾‾‾‾|               |‾‾‾‾‾|             |      |     |‾‾‾‾‾|       (start in r: pending)
+  walker     | RUN 1 (all OK) | idle | RUN 2 (fails, slow target) ......... |  RUN 3
+  res        |                       |          verdicts ... SUMMARY   |
+  overrun    |                                     |‾‾‾‾‾|                  at e+1+2P
+  PER_FAIL   |                                                     |‾‾‾‾‾|  RUN 2's end
+
+trace_buf
+---------
+
+Two buffers of NODES entries of {node, x, y, has_y}, each with a verdict
+record {status, leaf, weight sum, steps, index}: one *records* the
+experiment in progress, the other holds the *kept* trace. An experiment
+never has more than NODES steps. Storage: 2 x NODES x (NODE_W + X_W + Y_W
++ 1) + 2 x (3 + VAL_W + SUM_W + STEP_W + RUN_W) flops, 702 at the defaults
+and 972 at the wide set; no latch, no RAM.
+
+* ``exp_start`` empties the recording buffer; each ``step_valid`` appends
+  one entry to it (the step of an ``exp_end`` cycle first).
+* ``exp_end``: the mode in force decides whether the recorded experiment is
+  kept: ALL keeps every experiment, LAST_FAIL every non-OK one,
+  FIRST_FAIL the first non-OK one after arming (then ``frozen`` is set and
+  nothing more is kept until re-armed), OFF none. Keeping swaps the roles
+  of the two buffers at that edge (the new kept trace is whole, the old
+  one becomes the recording buffer), sets ``kept``, counts ``seq`` and
+  raises irq TRACE.
+* TRACE_MODE (``mode_wr``): the new mode, and ``kept`` and ``frozen``
+  clear (re-arm); at the same edge as an ``exp_end`` the re-arm comes first
+  and the new mode judges that experiment.
+* READ_EXT reads only the kept trace, combinationally, and cmd_rx registers
+  the answer: a READ never sees a trace being recorded, so it never returns
+  a torn record. STATE2's ``recording`` says an experiment is being
+  recorded (between ``exp_start`` and ``exp_end``).
+
+Reset: mode OFF, nothing kept, not frozen, ``seq`` 0; the entries need no
+reset, as nothing reads an entry of a trace not kept or beyond its length.
+
+irq_ctl
+-------
+
+Nine sticky status bits, a mask of the same nine bits, and the registered
+level output ``irq`` = OR over (status AND mask). An event strobe high in
+cycle c sets its bit at the end of c, and ``irq`` is high from cycle c+1 if
+the bit is masked in. IRQ_CLEAR's strobe in cycle c clears the bits it
+names at the end of c, except a bit whose event is in c: it stays set.
+IRQ_MASK replaces the mask at the end of its strobe cycle. Reset clears
+status and mask, so ``irq`` is low and every source masked out of reset.
+
+===  ===============  ==============================================================
+bit  source           event (one-cycle strobe)
+===  ===============  ==============================================================
+0    VERDICT          the walker makes a non-OK verdict (the edge ``fail`` is set)
+1    BANK_ERROR       the STATUS BE bit is set: a walker BANK_ERROR or a VALIDATE
+                     PARITY or TABLE_PARITY fail
+2    LIN_ALARM        ``lin_alarm`` rises (irq_ctl compares it with its value one
+                     cycle earlier)
+3    PERIOD_FAIL      a period's RUN ends with a non-OK verdict
+4    OVERRUN          a period start is an overrun
+5    TRACE            trace_buf keeps a trace (FIRST_FAIL: it freezes)
+6    ERROR            cmd_rx rejects a command (the edge its error word is loaded)
+7    VALIDATE_DONE    the validator's ``done``, pass or fail
+8    RUN_DONE         a RUN ends outside a periodic check, or a periodic check
+                     ends (see "period_tmr"); ABORT included
+===  ===============  ==============================================================
+
 res_tx
 ------
 
@@ -870,9 +1232,17 @@ One walker step (target answers one cycle after taking x)::
   y_data     |           | y0|   | y1|
   state      |IDL|IDL|WTX|WTY|WTX|WTY|
 
-Two cycles per step: the response accepted in cycle 3 selects the branch,
-looks up the child, checks the budget and registers the child's x for
-cycle 4.
+Two cycles per step: cycle 2 is node 0's entry cycle, in which its branch
+slots and the headers of the nodes they name are read and the candidates
+registered, each with its budget decision; the response accepted in cycle 3
+selects candidate y0 and registers the child's x for cycle 4, whose entry
+cycle prefetches the child's own candidates::
+
+  cycle       |  1  |  2  |  3  |  4  |  5  |
+  main port   | n0  | n0  |  -  | n1  |  -  |     node 0 of the active bank, then the current node
+  cand ports  |     |c(n0)|     |c(n1)|     |     headers of the nodes the slots name
+  candidates  |     |     |loaded     |loaded      registered at the end of each entry cycle
+  y select    |     |     | y0  |     | y1  |     y -> candidate y -> state, no bank read
 
 A RUN of L symbols, always-ready peers::
 
@@ -977,6 +1347,61 @@ The record of n1 reconstructs u(n0) from y(n0), y(n1): a fault in u(n0)
 shows on ``lin_rec_mismatch`` in cycle c+3, k = 2 cycles after n0 was
 taken, within k+1.
 
+Failure trace of one step, response accepted in cycle r (always-ready
+target)::
+
+  cycle        |  r  | r+1 | r+2 |
+  y accepted   |‾‾‾‾‾|
+  step_valid   |     |‾‾‾‾‾|           {node, x, y} from the walker's registers
+  entry written|           |           at the end of r+1, in the recording buffer
+
+Interrupt: event, clear and mask (bit b masked in)::
+
+  cycle        |  c  | c+1 | c+2 | c+3 | c+4 |
+  event b      |‾‾‾‾‾|           |‾‾‾‾‾|
+  clear b      |                 |‾‾‾‾‾|           same edge as a new event: stays set
+  status b     |     |‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+  irq          |     |‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+
+ABORT between two periods of a periodic check (ABORT word taken in cycle
+a-1)::
+
+  cycle        |  a  | a+1 | a+2 |
+  run_abort    |‾‾‾‾‾|                 also period_tmr's abort
+  active       |‾‾‾‾‾\___________
+  walker       | IDL | SUM | IDL |     all-zero SUMMARY, taken in a+1
+  run_end      |     |‾‾‾‾‾|           irq RUN_DONE
+  busy         |‾‾‾‾‾‾‾‾‾‾‾‾‾\_____
+
+Clock and constraints
+=====================
+
+The block is timed at 100 MHz (10 ns) at the slow corner (ss, 100 C,
+1.60 V) and the fast corner (ff, -40 C, 1.95 V) of sky130hd; 50 MHz is the
+floor. ``syn/twig_seq.sdc`` is a production constraint set:
+
+==========================  ==================  ==========================================
+constraint                  value               why
+==========================  ==================  ==========================================
+clock                       10 ns (20 ns by     the release target; the floor is checked
+                            CLOCK_PERIOD_NS)    by the same file
+setup / hold uncertainty    3 % of the period,  jitter and on-chip variation the flow's
+                            0.1 ns              corner analysis does not model
+clock transition            0.15 ns             edge rate before the clock tree exists
+input / output delay        20 % of the period  the SoC's share of each I/O cycle
+virtual I/O clock           source latency      the SoC's flops hang on a tree as deep as
+                            1.8 ns              ours: no I/O path gains the on-chip
+                                                tree's insertion delay as credit
+driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input; about
+                            buf_2; 0.02 pF      four gate inputs and wire on each output
+==========================  ==================  ==========================================
+
+No timing exception is set. Every path over the clock is pipelined in the
+RTL, never relaxed: in 2.0 the walker's response-accept path lost its bank
+read (successor prefetch), the validator's budget compare got its own stage
+(VALIDATE one cycle longer), and cmd_rx's payload registers no longer wait
+for the command checks.
+
 Invariants
 ==========
 
@@ -998,13 +1423,24 @@ limits on SVA in mind:
   samples of a commit; lin_alarm falls only at a commit;
 * tree_bank: a pass sets only the shadow bank's flag; no write lands in the
   cycle of a swap; every write stores good parity;
-* walker: a parity fault in an entered node's copy, its weight or the
-  alphabet ends the experiment in BANK_ERROR at the end of the node's first
-  cycle; no experiment starts on a bank that is not validated; ``fail`` falls
+* walker: a parity fault in an entered node's header or branch slots ends
+  the experiment in BANK_ERROR at the end of the node's first cycle, a
+  fault of a weight or alphabet copy at the end of the cycle it is seen in;
+  every candidate register equals, field by field, what the bank held at
+  the entry cycle it was loaded in, unless the candidate or its source was
+  upset, and a selected candidate whose slot fails parity ends in
+  BANK_ERROR; the response-accept decision never depends on a bank read; no experiment starts on a bank that is not validated; ``fail`` falls
   only at a CLEAR_FAIL strobe; a quiet RUN sends no OK verdict and exactly
   one SUMMARY, as its last word;
 * lin_chk: no commit while a report is held; an armed injection never
   applies to an unchecked record and is used at most once;
+* period_tmr: a ``start`` only while the walker is ``run_idle``; RUNs never
+  overlap; every period start either starts a RUN or counts an overrun;
+* trace_buf: a kept trace changes only at an ``exp_end`` or a re-arm; its
+  length equals its verdict's steps;
+* irq_ctl: a status bit falls only at a clear strobe naming it with no
+  event in that cycle; ``irq`` equals OR(status AND mask) of the previous
+  edge;
 * legal state encodings in every unit.
 
 SymbiYosys proves the key control properties (``make formal``, one job per
@@ -1019,6 +1455,11 @@ tree_bank    bank isolation at the bank: at no edge does the bank active
              before or after it change, whatever is sent on the write port;
              the pointer moves only at an edge where the walker is idle and
              not starting
+candidates   each walker candidate register equals the bank entry it was read
+             from (slot and named header) until its node's response, or the
+             difference is an upset that the selected candidate's parity
+             check turns into BANK_ERROR (walker with tree_bank, deposits
+             modelled as free inputs)
 walker       the bank latched at an experiment's start is the active pointer
              and the one read until the walker is idle again; an experiment
              leaves its running states only into its verdict; the node index

@@ -1,4 +1,4 @@
-// ctl_walk_if: cmd_rx to walker. RUN (count, quiet) and ABORT strobes, the live budget and the
+// ctl_walk_if: cmd_rx to walker. RUN (count, quiet, periodic) and ABORT strobes, the live budget and the
 // fail clear; the walker's busy flag, state, repeat count, stray-response count, fail output and
 // bank-error event come back for RUN checks and STATUS.
 interface ctl_walk_if #(
@@ -11,6 +11,7 @@ interface ctl_walk_if #(
   logic run_start;  // one-cycle strobe; sent only while busy is low
   logic [RUN_W-1:0] run_count;  // number of experiments, 1 or more
   logic run_quiet;  // with run_start: send only non-OK verdicts and a SUMMARY
+  logic run_periodic;  // with run_start: the first RUN of a periodic check (quiet implied)
   logic run_abort;  // one-cycle strobe (ABORT): cancel repeats not yet started
   logic fail_clr;  // one-cycle strobe (CLEAR_FAIL)
   logic [SUM_W-1:0] budget;  // live budget, taken by each experiment at its start
@@ -25,6 +26,7 @@ interface ctl_walk_if #(
       output run_start,
       output run_count,
       output run_quiet,
+      output run_periodic,
       output run_abort,
       output fail_clr,
       output budget,
@@ -40,6 +42,7 @@ interface ctl_walk_if #(
       input run_start,
       input run_count,
       input run_quiet,
+      input run_periodic,
       input run_abort,
       input fail_clr,
       input budget,

@@ -31,6 +31,11 @@ package twig_seq_pkg;
   localparam int F_SUB_W = 4;
   localparam logic [F_SUB_W-1:0] SUB_CLEAR_FAIL = 4'h0;
   localparam logic [F_SUB_W-1:0] SUB_LIN_TEST = 4'h1;
+  localparam logic [F_SUB_W-1:0] SUB_TRACE_MODE = 4'h2;
+  localparam logic [F_SUB_W-1:0] SUB_IRQ_MASK = 4'h3;
+  localparam logic [F_SUB_W-1:0] SUB_IRQ_CLEAR = 4'h4;
+  localparam logic [F_SUB_W-1:0] SUB_SET_PERIOD = 4'h5;
+  localparam logic [F_SUB_W-1:0] SUB_READ_EXT = 4'h6;
 
   // Field LSBs and widths (widths are the widest the supported parameter ranges need).
   localparam int F_SYM_LSB = 8;  // SET_WEIGHT x, WR_NODE x
@@ -59,11 +64,58 @@ package twig_seq_pkg;
   localparam int F_COUNT_LSB = 0;  // RUN n
   localparam int F_COUNT_W = 8;
   localparam int F_QUIET_BIT = 12;  // RUN quiet
+  localparam int F_PERIODIC_BIT = 13;  // RUN periodic: starts the periodic check (quiet implied)
+  localparam int F_STOP_BIT = 14;  // RUN periodic: end the check after its first failing period
   localparam int F_ACTIVE_BIT = 0;  // VALIDATE: 1 re-checks the active bank
   localparam int F_ITEM_LSB = 21;  // READ item; READ also uses bank, row, node, y and x
   localparam int F_ITEM_W = 3;
   localparam int F_INJ_LSB = 0;  // LIN_TEST bits
   localparam int F_INJ_W = 8;
+  localparam int F_MODE_LSB = 0;  // TRACE_MODE mode
+  localparam int F_MODE_W = 2;
+  localparam int F_IRQ_LSB = 0;  // IRQ_MASK mask, IRQ_CLEAR bits
+  localparam int F_IRQ_W = 16;
+  localparam int F_PERIOD_LSB = 0;  // SET_PERIOD period
+  localparam int F_PERIOD_W = 24;
+  localparam int F_XITEM_LSB = 20;  // READ_EXT item
+  localparam int F_XITEM_W = 4;
+  localparam int F_TINDEX_LSB = 0;  // READ_EXT TRACE_ENTRY index
+  localparam int F_TINDEX_W = 5;
+
+  // READ_EXT items; higher codes are out of range.
+  localparam logic [F_XITEM_W-1:0] XI_TRACE_HDR = 4'd0;
+  localparam logic [F_XITEM_W-1:0] XI_TRACE_VERDICT = 4'd1;
+  localparam logic [F_XITEM_W-1:0] XI_TRACE_ENTRY = 4'd2;
+  localparam logic [F_XITEM_W-1:0] XI_IRQ = 4'd3;
+  localparam logic [F_XITEM_W-1:0] XI_PERIOD = 4'd4;
+  localparam logic [F_XITEM_W-1:0] XI_PER_DONE = 4'd5;
+  localparam logic [F_XITEM_W-1:0] XI_PER_FAILED = 4'd6;
+  localparam logic [F_XITEM_W-1:0] XI_PER_OVERRUN = 4'd7;
+  localparam logic [F_XITEM_W-1:0] XI_STATE2 = 4'd8;
+  localparam logic [F_XITEM_W-1:0] XI_LAST = XI_STATE2;
+
+  // Trace modes (TRACE_MODE).
+  localparam logic [F_MODE_W-1:0] TRACE_OFF = 2'd0;
+  localparam logic [F_MODE_W-1:0] TRACE_FIRST_FAIL = 2'd1;
+  localparam logic [F_MODE_W-1:0] TRACE_LAST_FAIL = 2'd2;
+  localparam logic [F_MODE_W-1:0] TRACE_ALL = 2'd3;
+
+  // Periodic check: period register width, its least legal value and its reset value.
+  localparam int PER_W = 24;
+  localparam logic [PER_W-1:0] PERIOD_MIN = PER_W'(64);
+  localparam logic [PER_W-1:0] PERIOD_RESET = '1;
+
+  // Interrupt sources: bit positions of the status and mask registers (doc/spec.rst, irq_ctl).
+  localparam int IRQ_N = 9;
+  localparam int IRQ_VERDICT = 0;
+  localparam int IRQ_BANK_ERROR = 1;
+  localparam int IRQ_LIN_ALARM = 2;
+  localparam int IRQ_PERIOD_FAIL = 3;
+  localparam int IRQ_OVERRUN = 4;
+  localparam int IRQ_TRACE = 5;
+  localparam int IRQ_ERROR = 6;
+  localparam int IRQ_VALIDATE_DONE = 7;
+  localparam int IRQ_RUN_DONE = 8;
 
   // READ items.
   localparam logic [F_ITEM_W-1:0] RD_LIN_K = 3'd0;
@@ -96,6 +148,10 @@ package twig_seq_pkg;
   localparam logic [1:0] RTYPE_ERROR = 2'd1;
   localparam logic [1:0] RTYPE_REPORT = 2'd2;  // VALIDATE and READ reports, kind in [29:27]
   localparam logic [1:0] RTYPE_STATUS = 2'd3;
+  // Sub-type in [29:28] of an RTYPE_ERROR word: 0 the error word, 1 an extended report (READ_EXT).
+  localparam logic [1:0] RSUB_ERROR = 2'd0;
+  localparam logic [1:0] RSUB_EXT_REPORT = 2'd1;
+  localparam int R_EXT_PAYLOAD_W = 24;
 
   // Report kinds (RTYPE_REPORT).
   localparam logic [2:0] RK_VALIDATE = 3'd0;
@@ -128,6 +184,7 @@ package twig_seq_pkg;
   localparam logic [3:0] ERR_BUSY = 4'd5;
   localparam logic [3:0] ERR_NO_TREE = 4'd6;
   localparam logic [3:0] ERR_NOT_ARMED = 4'd7;
+  localparam logic [3:0] ERR_PERIODIC = 4'd8;
 
   // VALIDATE fail reasons.
   localparam logic [3:0] VF_NONE = 4'd0;
@@ -373,6 +430,86 @@ package twig_seq_pkg;
     word[F_ROW_LSB+:F_ROW_W] = row;
     word[F_MASK_LSB+:F_MASK_W] = mask;
     return word;
+  endfunction
+
+  // Extended report (READ_EXT): type 1, sub-type 1, the item in [27:24], the payload below it.
+  function automatic logic [CMD_W-1:0] make_ext_report(input logic [F_XITEM_W-1:0] item,
+                                                       input logic [R_EXT_PAYLOAD_W-1:0] payload);
+    logic [CMD_W-1:0] word;
+    word[31:30] = RTYPE_ERROR;
+    word[29:28] = RSUB_EXT_REPORT;
+    word[27:24] = item;
+    word[23:0]  = payload;
+    return word;
+  endfunction
+
+  // Extended report payloads at the positions of doc/spec.rst, "Result words".
+  function automatic logic [R_EXT_PAYLOAD_W-1:0] make_trace_hdr(
+      input logic [F_MODE_W-1:0] mode, input logic kept, input logic frozen, input logic [1:0] seq,
+      input logic [2:0] status, input logic [7:0] index, input logic [5:0] length);
+    logic [R_EXT_PAYLOAD_W-1:0] payload;
+    payload = '0;
+    payload[23:22] = mode;
+    payload[21] = kept;
+    payload[20] = frozen;
+    payload[19:18] = seq;
+    payload[17:15] = status;
+    payload[14:7] = index;
+    payload[5:0] = length;
+    return payload;
+  endfunction
+
+  function automatic logic [R_EXT_PAYLOAD_W-1:0] make_trace_verdict(
+      input logic [R_LEAF_W-1:0] leaf, input logic [1:0] seq, input logic [R_SUM_W-1:0] weight_sum);
+    logic [R_EXT_PAYLOAD_W-1:0] payload;
+    payload = '0;
+    payload[23:16] = leaf;
+    payload[15:14] = seq;
+    payload[12:0] = weight_sum;
+    return payload;
+  endfunction
+
+  function automatic logic [R_EXT_PAYLOAD_W-1:0] make_trace_entry(
+      input logic [1:0] seq, input logic valid, input logic [R_NODE_W-1:0] node,
+      input logic [F_TINDEX_W-1:0] index, input logic has_y, input logic [3:0] resp,
+      input logic [3:0] sym);
+    logic [R_EXT_PAYLOAD_W-1:0] payload;
+    payload = '0;
+    payload[23:22] = seq;
+    payload[21] = valid;
+    payload[20:16] = node;
+    payload[14:10] = index;
+    payload[8] = has_y;
+    payload[7:4] = resp;
+    payload[3:0] = sym;
+    return payload;
+  endfunction
+
+  function automatic logic [R_EXT_PAYLOAD_W-1:0] make_irq_report(
+      input logic irq, input logic [IRQ_N-1:0] mask, input logic [IRQ_N-1:0] status);
+    logic [R_EXT_PAYLOAD_W-1:0] payload;
+    payload = '0;
+    payload[23] = irq;
+    payload[20:12] = mask;
+    payload[8:0] = status;
+    return payload;
+  endfunction
+
+  function automatic logic [R_EXT_PAYLOAD_W-1:0] make_state2(
+      input logic per_active, input logic per_pending, input logic per_stop,
+      input logic [F_MODE_W-1:0] trace_mode, input logic trace_kept, input logic trace_frozen,
+      input logic trace_recording, input logic [7:0] per_count);
+    logic [R_EXT_PAYLOAD_W-1:0] payload;
+    payload = '0;
+    payload[23] = per_active;
+    payload[22] = per_pending;
+    payload[21] = per_stop;
+    payload[20:19] = trace_mode;
+    payload[18] = trace_kept;
+    payload[17] = trace_frozen;
+    payload[16] = trace_recording;
+    payload[7:0] = per_count;
+    return payload;
   endfunction
 
 endpackage

@@ -1,6 +1,6 @@
-// walk_bank_if: walker to tree_bank. Combinational read port on the bank the walker latched at
-// experiment start, with the stored parity bits, plus the handshake that lets a pending swap
-// happen only between experiments and the strobe by which a parity error voids the bank.
+// walk_bank_if: walker to tree_bank. Combinational main read port on the bank the walker latched
+// at experiment start and 2^Y_W candidate header ports on the same bank (successor prefetch), all
+// with the stored parity bits, plus the swap handshake and the bank-error strobe.
 interface walk_bank_if #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -26,6 +26,12 @@ interface walk_bank_if #(
   logic [NSYM-1:0] rd_weight_par;
   logic [NRESP-1:0] rd_yalpha;  // output alphabet of rd_bank
   logic rd_yalpha_par;
+  // Candidate header ports: port y returns the header of the node cand_node[y] on rd_bank.
+  logic [NRESP-1:0][NODE_W-1:0] cand_node;
+  logic [NRESP-1:0] cand_used;
+  logic [NRESP-1:0] cand_sync;
+  logic [NRESP-1:0][X_W-1:0] cand_sym;
+  logic [NRESP-1:0] cand_hdr_par;  // even parity of {used, sync, sym} of each named node
   logic active_bank;  // registered pointer, latched by the walker at experiment start
   logic active_validated;  // validated flag of the active bank: experiments start only on it
   logic swap_pending;  // a swap waits: the walker must not start an experiment this cycle
@@ -46,6 +52,11 @@ interface walk_bank_if #(
       input rd_weight_par,
       input rd_yalpha,
       input rd_yalpha_par,
+      output cand_node,
+      input cand_used,
+      input cand_sync,
+      input cand_sym,
+      input cand_hdr_par,
       input active_bank,
       input active_validated,
       input swap_pending,
@@ -67,6 +78,11 @@ interface walk_bank_if #(
       output rd_weight_par,
       output rd_yalpha,
       output rd_yalpha_par,
+      input cand_node,
+      output cand_used,
+      output cand_sync,
+      output cand_sym,
+      output cand_hdr_par,
       output active_bank,
       output active_validated,
       output swap_pending,
