@@ -216,7 +216,7 @@ ls_test:
 test_model: venv
 	$(PYTHON) -m pytest -q model/tests >$(BUILD)/pytest.log 2>&1; rc=$$?; tail -3 $(BUILD)/pytest.log; \
 	  if [ $$rc -eq 0 ]; then echo "PASS model/pytest" >>$(BUILD)/results.txt; \
-	  else echo "FAIL model/pytest" >>$(BUILD)/results.txt; fi
+	  else echo "FAIL model/pytest" >>$(BUILD)/results.txt; exit 1; fi
 
 # ---------------------------------------------------------------- soak
 # Constrained-random command soak of twig_seq at its defaults against the bench's own reference

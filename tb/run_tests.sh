@@ -3,10 +3,12 @@
 # A test passes only on exit status 0 with a "TEST PASSED" line; anything else is a failure.
 # A line "<name> skip <reason>" is a test that means nothing at this parameter set: it is reported
 # as skipped with its reason. With COVERAGE_DIR set, each test also writes its coverage database
-# there.
+# there. Exits 1 when a test failed that tests/known_failing.txt does not list, so a single
+# bench's make target fails on it too.
 set -u
 bin=$1 list=$2 logdir=$3 results=$4 build=$5
 known=tests/known_failing.txt
+failed=0
 mkdir -p "$logdir"
 while read -r name seed args; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
@@ -31,6 +33,11 @@ while read -r name seed args; do
   if [[ -f $known ]] && grep -q "^$id " "$known"; then
     verdict="KNOWN_$verdict"
   fi
+  [[ $verdict == FAIL ]] && failed=$((failed + 1))
   echo "$verdict $id"
   echo "$verdict $id" >>"$results"
 done <"$list"
+if [[ $failed -ne 0 ]]; then
+  echo "$list: $failed failed (logs in $logdir)"
+  exit 1
+fi
