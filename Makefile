@@ -365,14 +365,49 @@ gatesim_rtl: $(GATE_DIR)/vectors.txt
 	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/gatesim_rtl.log \
 	    && ! grep -q '^ERROR' $(GATE_DIR)/gatesim_rtl.log
 
+# ---------------------------------------------------------------- syn_timing (outside CI)
+# twig_seq through the stock flow up to floorplan at the constraint file's clock (10 ns; set
+# CLOCK_PERIOD_NS=20 for the floor), then syn/report_timing.tcl: slack per corner, the worst path
+# into each unit and the response-accept path. Results under $(BUILD)/syn_timing; the target fails
+# when the report is incomplete or a setup slack is negative.
+SYN_CORES ?= 2
+.PHONY: syn_timing
+syn_timing:
+	mkdir -p $(BUILD)/syn_timing
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD))/syn_timing NUM_CORES=$(SYN_CORES) floorplan
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD))/syn_timing NUM_CORES=$(SYN_CORES) run \
+	  RUN_SCRIPT=$(abspath syn/report_timing.tcl) >$(BUILD)/syn_timing/report.log 2>&1 \
+	  || { tail -20 $(BUILD)/syn_timing/report.log; exit 1; }
+	@grep -E '^(TIMING_|clk |vclk )' $(BUILD)/syn_timing/report.log
+	@grep -q '^TIMING_DONE' $(BUILD)/syn_timing/report.log || { echo "syn_timing: report incomplete"; exit 1; }
+	@! grep -E '^TIMING_(UNIT|ACCEPT) ' $(BUILD)/syn_timing/report.log | awk '$$3 ~ /^-/' | grep . \
+	  || { echo "syn_timing: negative setup slack"; exit 1; }
+
+# ---------------------------------------------------------------- ls_pnr (outside CI)
+# lin_solve at its defaults through the stock flow (syn/lin_solve/config.mk, 50 MHz), results under
+# $(BUILD)/ls_pnr, then the same report and targets as twig_seq's layout.
+.PHONY: ls_pnr ls_pnr_report
+ls_pnr:
+	mkdir -p $(BUILD)/ls_pnr
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD))/ls_pnr NUM_CORES=$(NUM_CORES)
+	$(MAKE) ls_pnr_report
+
+ls_pnr_report:
+	$(PYTHON3) syn/pnr_report.py $(abspath syn/lin_solve/config.mk) $(abspath $(BUILD))/ls_pnr
+
 # ---------------------------------------------------------------- ls_syn (outside CI)
-# lin_solve at N=16 M=8 L=8 T_MAX=32 through the stock flow on sky130hd up to floorplan, then the
-# pre-route setup slack per corner and the worst path into ls_elim; results under $(BUILD)/ls_syn.
+# lin_solve at N=16 M=8 L=8 T_MAX=32 through the stock flow on sky130hd up to floorplan at 20 ns and
+# at 10 ns, then the pre-route setup slack per corner and the worst path into ls_elim; results
+# under $(BUILD)/ls_syn/p20 and p10.
 LS_SYN_CORES ?= 2
 ls_syn:
 	mkdir -p $(BUILD)/ls_syn
-	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) \
-	  WORK_HOME=$(abspath $(BUILD))/ls_syn NUM_CORES=$(LS_SYN_CORES) floorplan
-	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) \
-	  WORK_HOME=$(abspath $(BUILD))/ls_syn NUM_CORES=$(LS_SYN_CORES) run \
-	  RUN_SCRIPT=$(abspath syn/lin_solve/report_timing.tcl)
+	$(foreach period,20 10,CLOCK_PERIOD_NS=$(period) LS_WIDEST=1 TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) WORK_HOME=$(abspath $(BUILD))/ls_syn/p$(period) \
+	  NUM_CORES=$(LS_SYN_CORES) floorplan && \
+	  CLOCK_PERIOD_NS=$(period) LS_WIDEST=1 TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/lin_solve/config.mk) WORK_HOME=$(abspath $(BUILD))/ls_syn/p$(period) \
+	  NUM_CORES=$(LS_SYN_CORES) run RUN_SCRIPT=$(abspath syn/lin_solve/report_timing.tcl) &&) true

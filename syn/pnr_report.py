@@ -1,6 +1,7 @@
-"""Prints the sign-off figures of a finished twig_seq layout run of the OpenROAD flow and exits 1
-when a report or figure is missing or unparsed, or a figure misses its target: setup and hold
-slack >= 0 at every corner, no router DRC violation, no unrouted net (python3 stdlib only).
+"""Prints the sign-off figures of a finished layout run of the OpenROAD flow (twig_seq or lin_solve,
+the design named in DESIGN_CONFIG) and exits 1 when a report or figure is missing or unparsed, or a
+figure misses its target: setup and hold slack >= 0 at every corner, no router DRC violation, no
+unrouted net (python3 stdlib only). For twig_seq it also prints the response-accept path.
 Usage: python3 syn/pnr_report.py DESIGN_CONFIG WORK_HOME (FLOW_HOME from the environment)."""
 
 import json
@@ -10,22 +11,28 @@ import subprocess
 import sys
 from pathlib import Path
 
-# Per-corner timing, the response-accept path (y_data into the walker's next-state registers,
-# the path the architecture names as the block's critical one) and unrouted nets, from the final
-# database with the flow's own libraries, constraints and extracted parasitics.
+# Per-corner timing, for twig_seq the response-accept path (y_data into the walker's registers,
+# the path the architecture names as the block's critical one), the clock tree's insertion delay
+# (the constraints assume it for the virtual I/O clock) and unrouted nets, from the final database
+# with the flow's own libraries, constraints and extracted parasitics.
 STA_TCL = r"""
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
+set accept_ports [get_ports -quiet {y_data[*]}]
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
     set worst [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
     puts "PNR_REPORT $kind $corner [$worst slack] [get_full_name [$worst pin]]"
-    set accept [lindex [find_timing_paths -path_delay $delay -scenes $corner \
-      -from [get_ports {y_data[*]}]] 0]
-    puts "PNR_REPORT accept_$kind $corner [$accept slack] [get_full_name [$accept pin]]"
+    if {[llength $accept_ports] > 0} {
+      set accept [lindex [find_timing_paths -path_delay $delay -scenes $corner \
+        -from $accept_ports] 0]
+      puts "PNR_REPORT accept_$kind $corner [$accept slack] [get_full_name [$accept pin]]"
+    }
   }
+  set worst [lindex [find_timing_paths -path_delay max -scenes $corner -sort_by_slack] 0]
+  puts "PNR_REPORT insertion $corner [$worst target_clk_delay] [get_full_name [$worst pin]]"
 }
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -81,11 +88,19 @@ def run_sta(design_config, work_home, objects):
     return lines
 
 
+def design_name(design_config):
+    found = re.search(r"^export DESIGN_NAME\s*=\s*(\S+)", Path(design_config).read_text(), re.M)
+    if not found:
+        raise ReportError(f"{design_config}: no DESIGN_NAME")
+    return found.group(1)
+
+
 def main(design_config, work_home):
     if "FLOW_HOME" not in os.environ:
         raise ReportError("FLOW_HOME is not set")
     base = Path(work_home)
-    logs, reports, objects = (base / kind / "sky130hd" / "twig_seq" / "base"
+    design = design_name(design_config)
+    logs, reports, objects = (base / kind / "sky130hd" / design / "base"
                               for kind in ("logs", "reports", "objects"))
     final = read_json(logs / "6_report.json")
     route = read_json(logs / "5_2_route.json")
@@ -129,16 +144,24 @@ def main(design_config, work_home):
     print(f"unrouted nets              {unrouted} (design_is_routed {routed_flag})")
     if unrouted or routed_flag != "1":
         misses.append("unrouted")
+    accept = design == "twig_seq"
     for corner in CORNERS:
+        if ("insertion", corner) not in figures:
+            raise ReportError(f"STA gave no clock insertion delay at {corner}")
+        print(f"clock arrival {corner:4}         {figures[('insertion', corner)][0]:8.3f} ns"
+              " at the worst setup endpoint (the constraints assume 1.8 ns for the I/O clock)")
         for kind in ("setup", "hold"):
-            for path, label in ((kind, "worst"), (f"accept_{kind}", "y_data -> walker")):
+            paths = [(kind, "worst")]
+            if accept:
+                paths.append((f"accept_{kind}", "y_data -> walker"))
+            for path, label in paths:
                 if (path, corner) not in figures:
                     raise ReportError(f"STA gave no {path} slack at {corner}")
                 slack, endpoint = figures[(path, corner)]
                 print(f"{kind:5} {corner:4} {label:16} {slack:+8.3f} ns  at {endpoint}")
                 if slack < 0:
                     misses.append(f"{kind} {corner}")
-            if not figures[(f"accept_{kind}", corner)][1].startswith("u_walker."):
+            if accept and not figures[(f"accept_{kind}", corner)][1].startswith("u_walker."):
                 raise ReportError("the y_data path does not end in the walker")
     if misses:
         print("pnr_report: FAIL, missed: " + ", ".join(misses))
