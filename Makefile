@@ -398,6 +398,38 @@ ls_pnr:
 ls_pnr_report:
 	$(PYTHON3) syn/pnr_report.py $(abspath syn/lin_solve/config.mk) $(abspath $(BUILD))/ls_pnr
 
+# ---------------------------------------------------------------- ls_gatesim (outside CI)
+# tb/lin_solve/gate/tb_ls_gate.sv in Icarus on lin_solve's final netlist from ls_pnr (LS_GATE_NETLIST=
+# for another) with the kit's cell models, from X, against vectors the model writes;
+# ls_gatesim_rtl runs the same bench on the RTL in Verilator (Icarus does not take interface ports).
+LS_GATE_DIR := $(BUILD)/ls_gate
+LS_GATE_NETLIST ?= $(BUILD)/ls_pnr/results/sky130hd/lin_solve/base/6_final.v
+.PHONY: ls_gatesim ls_gatesim_rtl
+
+$(LS_GATE_DIR)/vectors.txt: tb/lin_solve/gate/gen_vectors.py $(wildcard model/*.py) $(VENV)/.stamp
+	$(PYTHON) tb/lin_solve/gate/gen_vectors.py $@
+
+ls_gatesim:
+	@test -s $(LS_GATE_NETLIST) || { echo "ls_gatesim: no netlist $(LS_GATE_NETLIST) (run make ls_pnr)"; exit 1; }
+	@for model in $(HD_MODELS); do test -s $$model || { echo "ls_gatesim: no $$model"; exit 1; }; done
+	$(MAKE) $(LS_GATE_DIR)/vectors.txt
+	$(IVERILOG) -g2012 -DFUNCTIONAL -DUNIT_DELAY='#1' -s tb_ls_gate -o $(LS_GATE_DIR)/ls_gatesim.vvp \
+	  $(HD_MODELS) $(LS_GATE_NETLIST) tb/lin_solve/gate/tb_ls_gate.sv >$(LS_GATE_DIR)/ls_gatesim.build.log 2>&1 \
+	  || { cat $(LS_GATE_DIR)/ls_gatesim.build.log; echo "ls_gatesim: Icarus could not build the bench"; exit 1; }
+	$(VVP) -n $(LS_GATE_DIR)/ls_gatesim.vvp +vectors=$(LS_GATE_DIR)/vectors.txt >$(LS_GATE_DIR)/ls_gatesim.log 2>&1; \
+	  rc=$$?; tail -5 $(LS_GATE_DIR)/ls_gatesim.log; \
+	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(LS_GATE_DIR)/ls_gatesim.log && ! grep -q '^ERROR' $(LS_GATE_DIR)/ls_gatesim.log
+
+ls_gatesim_rtl: $(LS_GATE_DIR)/vectors.txt
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style \
+	  -f rtl/lin_solve/lin_solve.f tb/lin_solve/gate/tb_ls_gate.sv --top-module tb_ls_gate \
+	  --Mdir $(LS_GATE_DIR)/rtl_obj -o sim >$(LS_GATE_DIR)/ls_gatesim_rtl.build.log 2>&1 \
+	  || { tail -20 $(LS_GATE_DIR)/ls_gatesim_rtl.build.log; exit 1; }
+	$(LS_GATE_DIR)/rtl_obj/sim +vectors=$(LS_GATE_DIR)/vectors.txt >$(LS_GATE_DIR)/ls_gatesim_rtl.log 2>&1; \
+	  rc=$$?; tail -5 $(LS_GATE_DIR)/ls_gatesim_rtl.log; \
+	  [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(LS_GATE_DIR)/ls_gatesim_rtl.log \
+	    && ! grep -q '^ERROR' $(LS_GATE_DIR)/ls_gatesim_rtl.log
+
 # ---------------------------------------------------------------- ls_syn (outside CI)
 # lin_solve at N=16 M=8 L=8 T_MAX=32 through the stock flow on sky130hd up to floorplan at 20 ns and
 # at 10 ns, then the pre-route setup slack per corner and the worst path into ls_elim; results
