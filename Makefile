@@ -35,7 +35,7 @@ LS_CHK_FILES := $(shell cat tb/lin_solve/chk/chk.f)
 LS_SETS := def big
 LS_PARAMS_def := N=8 M=4 L=2 T_MAX=16
 LS_PARAMS_big := N=16 M=8 L=8 T_MAX=32
-LS_BENCHES := top elim eqgen
+LS_BENCHES := top elim eqgen cmd capture report
 LS_IDS := $(foreach s,$(LS_SETS),$(foreach b,$(LS_BENCHES),ls_$(s)_$(b)))
 ls_gflags = $(addprefix -G,$(LS_PARAMS_$(1)))
 ls_genargs = $(foreach p,$(LS_PARAMS_$(1)),--$(subst =, ,$(p)))
