@@ -629,7 +629,9 @@ module tb_ls_cmd #(
       send(w_read(RD_D, i));
     end
     for (int t = 0; t < ref_winlen; t++) send_expect(w_read(RD_SAMPLE, t), ERR_NONE, "READ SAMPLE");
-    send_expect(w_read(RD_SAMPLE, ref_winlen), ERR_RANGE, "READ SAMPLE at the window length");
+    // The 5-bit index field cannot name sample 32, so a window of 32 has no index beyond it.
+    if (ref_winlen < 32)
+      send_expect(w_read(RD_SAMPLE, ref_winlen), ERR_RANGE, "READ SAMPLE at the window length");
     send(w_read(RD_DIM, rnd(0, 31)));
   endtask
 
@@ -716,7 +718,7 @@ module tb_ls_cmd #(
     send_expect(w_op(OPC_SOLVE), ERR_NO_DIM, "SOLVE m = 0 with a window");
     send_expect(w_set_dim(N, M, L), ERR_NONE, "SET_DIM N M L");
     send_expect(w_read(RD_SAMPLE, T_MAX - 1), ERR_NONE, "READ SAMPLE T_MAX-1");
-    send_expect(w_read(RD_SAMPLE, T_MAX), ERR_RANGE, "READ SAMPLE T_MAX");
+    if (T_MAX < 32) send_expect(w_read(RD_SAMPLE, T_MAX), ERR_RANGE, "READ SAMPLE T_MAX");
     solve_end_min = 400;
     solve_end_max = 400;
     send_expect(w_op(OPC_SOLVE), ERR_NONE, "SOLVE");
