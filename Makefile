@@ -257,10 +257,21 @@ test:
 # ---------------------------------------------------------------- coverage
 # Every unit and top-level test again on coverage builds, merged; tb/cov_report.py prints the RTL's
 # line and branch figures and the cover points of doc/test_plan.rst, and fails on a miss.
+# lin_solve has its own figures: its unit and top benches at the default set rebuilt with coverage
+# (tb/lin_solve/coverage.vlt), merged into their own database under $(LS_COV) and checked against
+# doc/lin_solve_test_plan.rst. Both reports always run; the target fails if either fails.
+LS_COV := $(BUILD)/cov/ls
+LS_COV_VLT := tb/lin_solve/coverage.vlt
+.PHONY: cov_report_twig_seq cov_report_lin_solve $(addprefix cov_ls_,$(LS_BENCHES))
+
 coverage:
-	rm -rf $(BUILD)/cov/dat $(BUILD)/cov/results.txt
-	mkdir -p $(BUILD)/cov/dat
-	$(MAKE) -k -j4 $(addprefix cov_,$(TBS)) || true
+	rm -rf $(BUILD)/cov/dat $(BUILD)/cov/results.txt $(LS_COV)/dat $(LS_COV)/results.txt
+	mkdir -p $(BUILD)/cov/dat $(LS_COV)/dat
+	$(MAKE) -k -j4 $(addprefix cov_,$(TBS)) $(addprefix cov_ls_,$(LS_BENCHES)) || true
+	@fail=0; $(MAKE) --no-print-directory cov_report_twig_seq || fail=1; \
+	  $(MAKE) --no-print-directory cov_report_lin_solve || fail=1; [ $$fail -eq 0 ]
+
+cov_report_twig_seq:
 	@test -s $(BUILD)/cov/results.txt || { echo "coverage: no results"; exit 1; }
 	@if grep '^FAIL ' $(BUILD)/cov/results.txt; then echo "coverage: tests failed"; exit 1; fi
 	@missing=0; for t in $(TBS); do grep -q " $$t/" $(BUILD)/cov/results.txt \
@@ -270,6 +281,33 @@ coverage:
 	  >$(BUILD)/cov/summary.txt
 	$(PYTHON3) tb/cov_report.py $(BUILD)/cov/summary.txt $(BUILD)/cov/merged.dat doc/test_plan.rst \
 	  u_twig_seq_cover
+
+cov_report_lin_solve:
+	@test -s $(LS_COV)/results.txt || { echo "coverage: lin_solve: no results"; exit 1; }
+	@if grep '^FAIL ' $(LS_COV)/results.txt; then echo "coverage: lin_solve: tests failed"; exit 1; fi
+	@missing=0; for b in $(LS_BENCHES); do grep -q " ls_def_$$b/" $(LS_COV)/results.txt \
+	  || { echo "coverage: lin_solve: no results from $$b"; missing=1; }; done; [ $$missing -eq 0 ]
+	verilator_coverage --write $(LS_COV)/merged.dat $(LS_COV)/dat/*.dat
+	verilator_coverage --annotate $(LS_COV)/annotate $(LS_COV)/merged.dat >$(LS_COV)/summary.txt
+	$(PYTHON3) tb/cov_report.py $(LS_COV)/summary.txt $(LS_COV)/merged.dat \
+	  doc/lin_solve_test_plan.rst u_lin_solve_cover lin_solve
+
+# LS_COV_RULES(bench): a lin_solve bench's coverage build at the default set and its test run.
+define LS_COV_RULES
+$(LS_COV)/$(1)/obj/sim: $(call ls_deps,$(1)) $(call ls_dir,$(1))/files.f \
+		$$(shell cat $(call ls_dir,$(1))/files.f 2>/dev/null) $(LS_COV_VLT)
+	mkdir -p $(LS_COV)/$(1)
+	$(VERILATOR) $(VFLAGS_SIM) $(LS_COV_VLT) $(VFLAGS_COV) $(call ls_gflags,def) \
+	  $(call ls_flist,$(1)) --top-module $(call ls_top,$(1)) --Mdir $(LS_COV)/$(1)/obj -o sim \
+	  >$(LS_COV)/$(1).build.log 2>&1 || { tail -40 $(LS_COV)/$(1).build.log; exit 1; }
+
+cov_ls_$(1): $(LS_COV)/$(1)/obj/sim ls_cases_def
+	mkdir -p $(LS_COV)/dat $(LS_COV)/ids/ls_def_$(1)
+	cp $(call ls_dir,$(1))/tests.txt $(LS_COV)/ids/ls_def_$(1)/tests.txt
+	COVERAGE_DIR=$(LS_COV)/dat bash tb/run_tests.sh $(LS_COV)/$(1)/obj/sim \
+	  $(LS_COV)/ids/ls_def_$(1)/tests.txt $(LS_COV)/logs/$(1) $(LS_COV)/results.txt $(BUILD)/ls_def
+endef
+$(foreach b,$(LS_BENCHES),$(eval $(call LS_COV_RULES,$(b))))
 
 # ---------------------------------------------------------------- formal
 # SymbiYosys proofs, one job per formal/<job>.sby, each unbounded (abc pdr or k-induction). A job

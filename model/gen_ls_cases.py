@@ -640,6 +640,34 @@ def case_inconsistent(params):
     return case
 
 
+def case_bad_edges(params):
+    case = Case("ls_bad_edges", "INCONSISTENT at the first equation (sample 0, output 0) and at the "
+                "last (sample T-1, output m-1), and at the only equation of T = 1, m = 1", params, 27)
+    rng = case.rng
+    for trial in range(4):
+        n = int(rng.integers(1, params.N + 1))
+        m = int(rng.integers(1, params.M + 1)) if trial < 3 else 1
+        l = int(rng.integers(0, params.L + 1))
+        length = [int(rng.integers(2, params.T_MAX + 1)), params.T_MAX,
+                  int(rng.integers(2, params.T_MAX + 1)), 1][trial]
+        # An output that sees neither state nor input: a flipped bit of it contradicts at once.
+        blind = 0 if trial in (0, 3) else m - 1
+        where = 0 if trial in (0, 3) else length - 1
+        tap, written = random_system(rng, params, n, m, l)
+        tap.c[blind] = 0
+        tap.d[blind] = 0
+        wa, wb, wc, wd = (list(rows) for rows in written)
+        wc[blind] = 0
+        wd[blind] = 0
+        case.comment(f"n={n} m={m} l={l} T={length}: output {blind} flipped in sample {where}")
+        case.block(tap)
+        case.load(n, m, l, wa, wb, wc, wd)
+        samples = random_samples(rng, params, length, gap_pct=20, faults={where: 1 << blind})
+        capture_window(case, samples, length)
+        case.solve()
+    return case
+
+
 def case_abort_capture(params):
     case = Case("ls_abort_capture", "ABORT in every phase of a capture, and with nothing to end",
                 params, 18)
@@ -959,7 +987,7 @@ def case_chaos(params, index):
 def top_cases(params):
     return [case_lecture(params), case_commands(params), case_errors(params), case_busy(params), case_busy_edges(params),
             case_random(params, 1), case_random(params, 2), case_random(params, 3), case_unique(params),
-            case_inconsistent(params), case_abort_capture(params), case_abort_solve(params), case_timeout(params),
+            case_inconsistent(params), case_bad_edges(params), case_abort_capture(params), case_abort_solve(params), case_timeout(params),
             case_reset(params), case_targets(params), case_tap_edges(params), case_backpressure(params, 1),
             case_backpressure(params, 2), case_dims(params), case_error_count(params), case_chaos(params, 1),
             case_chaos(params, 2), case_chaos(params, 3), case_chaos(params, 4)]

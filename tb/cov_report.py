@@ -2,7 +2,8 @@
 """Reads the merged Verilator coverage of `make coverage` and checks it against the targets of the
 test plan: line and branch figures of the RTL from verilator_coverage's summary, and a non-zero
 count for every cover point the plan names, counted in the plan's cover instance only. Exits
-non-zero on a miss or on anything unreadable."""
+non-zero on a miss or on anything unreadable. An optional fifth argument names the block the
+figures belong to (lin_solve), printed in each line; without it the lines name no block."""
 import re
 import sys
 
@@ -47,29 +48,33 @@ def plan_points(path):
 
 
 def main():
+    if len(sys.argv) not in (5, 6):
+        print("usage: cov_report.py SUMMARY MERGED PLAN INSTANCE [BLOCK]")
+        sys.exit(2)
     summary, merged, plan, instance = sys.argv[1:5]
+    block = f"{sys.argv[5]} " if len(sys.argv) == 6 else ""
     failed = False
     figures = summary_figures(summary)
     for kind in ("line", "branch"):
         if kind not in figures or figures[kind][2] == 0:
-            print(f"coverage: no {kind} figure in {summary}")
+            print(f"coverage: {block}no {kind} figure in {summary}")
             failed = True
             continue
         percent, hit, total = figures[kind]
         verdict = "ok" if percent >= TARGET_PERCENT else "BELOW TARGET"
-        print(f"coverage: RTL {kind} coverage {percent:.1f}% ({hit}/{total} points), target "
+        print(f"coverage: {block}RTL {kind} coverage {percent:.1f}% ({hit}/{total} points), target "
               f"{TARGET_PERCENT:.0f}%: {verdict}")
         failed |= percent < TARGET_PERCENT
     counts = cover_counts(merged, instance)
     points = plan_points(plan)
     if not points:
-        print(f"coverage: no cover points found in {plan}")
+        print(f"coverage: {block}no cover points found in {plan}")
         failed = True
     missed = [name for name in points if counts.get(name, 0) == 0]
     for name in missed:
-        print(f"coverage: cover point {name} of the plan not hit"
+        print(f"coverage: {block}cover point {name} of the plan not hit"
               + ("" if name in counts else " (not in the database)"))
-    print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points of the plan hit "
+    print(f"coverage: {block}{len(points) - len(missed)} of {len(points)} cover points of the plan hit "
           f"(instance {instance})")
     failed |= bool(missed)
     sys.exit(1 if failed else 0)
