@@ -249,12 +249,25 @@ module lin_solve_cover
       rep_valid && !rep_ready && res_valid && res_type <= RT_CAPTURE);
 
   // ---------------------------------------------------------------- reset in operation
+  // A run starts from random state with rst_n low: only a reset after the first one counts.
+  // The bit has an initial value because it measures the run, not the design.
+  logic after_first_reset = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      after_first_reset <= 1'b1;
+    end
+  end
+
   c_reset_capture :
-  cover property (@(posedge clk) $fell(rst_n) && $past(op_state) == OP_CAPTURE);
+  cover property (@(posedge clk) $fell(
+      rst_n
+  ) && after_first_reset && $past(
+      op_state
+  ) == OP_CAPTURE);
   c_reset_solve :
-  cover property (@(posedge clk) $fell(rst_n) && $past(op_state) == OP_SOLVE);
+  cover property (@(posedge clk) $fell(rst_n) && after_first_reset && $past(op_state) == OP_SOLVE);
   c_reset_res_waiting :
-  cover property (@(posedge clk) $fell(rst_n) && $past(res_valid));
+  cover property (@(posedge clk) $fell(rst_n) && after_first_reset && $past(res_valid));
 
 endmodule
 
