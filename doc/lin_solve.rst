@@ -562,8 +562,8 @@ UNIQUE if rank = n, else PARTIAL.
 Unit interfaces
 ===============
 
-The unit benches of ls_eqgen and ls_elim drive these interfaces, so their
-names are part of this specification. Strobes are high for one cycle.
+The unit benches of ls_cmd, ls_capture, ls_eqgen, ls_elim and ls_report drive these interfaces,
+so their names are part of this specification. Strobes are high for one cycle.
 
 =================================================  ===========================================
 module                                             ports (in order)

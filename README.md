@@ -73,6 +73,10 @@ Test command (what CI runs through `.ci/run`):
   parameters), merged; `tb/cov_report.py` prints the RTL's line and branch coverage and fails
   under 90 % or when a cover point of [doc/test_plan.rst](doc/test_plan.rst) was not hit.
   `tb/coverage.vlt` holds the exclusions with their reasons (only the benches and checkers).
+  lin_solve's unit and top-level tests at its default set run the same way into a database of
+  their own, and the report prints lin_solve's line, branch and cover-point figures against
+  [doc/lin_solve_test_plan.rst](doc/lin_solve_test_plan.rst) (`tb/lin_solve/coverage.vlt`:
+  only the benches and checkers excluded); either block's miss fails the target.
 - `make formal`: every SymbiYosys job in `formal/`; a job passes only on sby's PASS (an
   undecided proof, an error or a missing tool fails the target).
 - `make mutants`: each of the 30 deliberate faults of `tb/mutants.tsv` on a copy of the tree
@@ -192,8 +196,9 @@ detected fault, with the first contradicting sample and output). It shares no RT
 twig_seq. Parameters N (state bits, 1..16), M (1..8), L (1..8), T_MAX (1..32),
 CAPTURE_TIMEOUT.
 
-- `make test` runs lin_solve's ls_elim and ls_eqgen unit benches and its top-level bench at the
-  defaults (N=8 M=4 L=2 T_MAX=16) and at N=16 M=8 L=8 T_MAX=32: 36 tests at each set, against
+- `make test` runs lin_solve's unit benches (ls_cmd, ls_capture with ls_window, ls_eqgen,
+  ls_elim, ls_report) and its top-level bench at the defaults (N=8 M=4 L=2 T_MAX=16) and at
+  N=16 M=8 L=8 T_MAX=32: 63 tests at each set, against
   the model `model/ls_model.py` (galois row reduction of the whole stacked system, checked in
   pytest against exhaustive search over start states and against the lecture example of
   "Linear automata essentially without information loss": rank 2, bits 2 and 4 of s(0) and
@@ -204,8 +209,12 @@ CAPTURE_TIMEOUT.
 - Pre-route timing (`make ls_syn`, N=16 M=8 L=8 T_MAX=32, sky130hd, to floorplan): 22,040
   cells, worst setup slack +6.52 ns at the slow corner, +13.08 ns at the fast one; the
   one-cycle reduce-and-insert of ls_elim has +11.49 ns, so it is not pipelined.
-- Not run for lin_solve: placement and routing, hold timing, a netlist simulation, coverage,
-  formal proofs and mutants.
+- `make coverage` (default set): lin_solve's RTL line coverage 100.0 % (274 of 274 points),
+  branch coverage 99.6 % (227 of 228), 57 of 57 cover points of
+  [doc/lin_solve_test_plan.rst](doc/lin_solve_test_plan.rst) hit; the branch point not reached
+  is named in the test plan.
+- Not run for lin_solve: placement and routing, hold timing, a netlist simulation, formal
+  proofs and mutants.
 
 ## Known issues
 
