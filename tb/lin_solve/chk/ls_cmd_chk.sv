@@ -1,12 +1,14 @@
 // ls_cmd_chk: bound assertions of ls_cmd: stream rules on cmd and on the reply stream, exactly
-// one reply word per rejected, READ or STATUS command, busy as the operation state, legal state
-// encoding, and no configuration change while an operation runs.
+// one reply word per rejected, READ or STATUS command and none for the others (decoded from the
+// specification), busy as the operation state, legal state encoding, and no configuration change
+// while an operation runs.
 module ls_cmd_chk
   import lin_solve_pkg::*;
 #(
     parameter int N = 8,
     parameter int M = 4,
-    parameter int L = 2
+    parameter int L = 2,
+    parameter int T_MAX = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -91,6 +93,109 @@ module ls_cmd_chk
   a_other_no_reply :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_take && !wants_reply |=> !rep_valid);
 
+  // ---------------------------------------------------------------- one word per command
+  // The repeat of formal/ls_cmd_props.sv: which commands owe a word, and which word, decoded from
+  // the command table and the code tables of the specification and ls_cmd's visible state.
+  logic [DIM_N_W-1:0] dim_n;
+  logic [DIM_M_W-1:0] dim_m;
+  logic rep_take;
+  int unsigned row_field;
+  logic spec_out_of_range;
+  logic [ERR_W-1:0] spec_reason;
+  logic spec_owes_word;
+  logic [TYPE_W-1:0] spec_word_type;
+
+  assign dim_n = dims[DIM_M_W+DIM_L_W+:DIM_N_W];
+  assign dim_m = dims[DIM_L_W+:DIM_M_W];
+  assign rep_take = rep_valid && rep_ready;
+  assign row_field = 32'(cmd_data[20:16]);
+
+  always_comb begin
+    case (opcode)
+      OPC_SET_DIM:
+      spec_out_of_range = (32'(cmd_data[20:16]) > N) || (32'(cmd_data[11:8]) > M)
+          || (32'(cmd_data[3:0]) > L);
+      OPC_WR_A, OPC_WR_C:
+      spec_out_of_range = (row_field >= ((opcode == OPC_WR_A) ? N : M))
+          || ((32'(cmd_data[15:0]) >> N) != 0);
+      OPC_WR_B, OPC_WR_D:
+      spec_out_of_range = (row_field >= ((opcode == OPC_WR_B) ? N : M))
+          || ((32'(cmd_data[7:0]) >> L) != 0);
+      OPC_CAPTURE: spec_out_of_range = (cmd_data[5:0] == 6'd0) || (32'(cmd_data[5:0]) > T_MAX);
+      OPC_READ:
+      case (cmd_data[26:24])
+        RD_A, RD_B: spec_out_of_range = row_field >= N;
+        RD_C, RD_D: spec_out_of_range = row_field >= M;
+        RD_SAMPLE: spec_out_of_range = row_field >= 32'(win_len);
+        RD_DIM: spec_out_of_range = 1'b0;
+        default: spec_out_of_range = 1'b1;
+      endcase
+      default: spec_out_of_range = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    if (opcode >= 4'hC) begin
+      spec_reason = ERR_UNKNOWN_OP;
+    end else if (spec_out_of_range) begin
+      spec_reason = ERR_RANGE;
+    end else if (busy && (opcode inside {OPC_CLEAR, OPC_SET_DIM, OPC_WR_A, OPC_WR_B, OPC_WR_C,
+                                         OPC_WR_D, OPC_CAPTURE, OPC_SOLVE})) begin
+      spec_reason = ERR_BUSY;
+    end else if (opcode == OPC_SOLVE && (dim_n == '0 || dim_m == '0)) begin
+      spec_reason = ERR_NO_DIM;
+    end else if (opcode == OPC_SOLVE && win_len == '0) begin
+      spec_reason = ERR_NO_WINDOW;
+    end else begin
+      spec_reason = ERR_NONE;
+    end
+  end
+
+  assign spec_owes_word = (spec_reason != ERR_NONE) || (opcode == OPC_READ)
+      || (opcode == OPC_STATUS);
+  assign spec_word_type = (spec_reason != ERR_NONE) ? RT_ERROR
+      : (opcode == OPC_READ) ? RT_READ : RT_STATUS;
+
+  // Per command, from its take to the next take: whether it owes a word, which, and the words
+  // it has given.
+  logic owes_q;
+  logic [TYPE_W-1:0] owed_type_q;
+  logic [CMD_W-1:0] owed_error_q;
+  logic [1:0] words_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owes_q <= 1'b0;
+      owed_type_q <= RT_ERROR;
+      owed_error_q <= '0;
+      words_q <= '0;
+    end else if (cmd_take) begin
+      owes_q <= spec_owes_word;
+      owed_type_q <= spec_word_type;
+      owed_error_q <= make_error(spec_reason, opcode);
+      words_q <= '0;
+    end else if (rep_take && words_q != 2'd3) begin
+      words_q <= words_q + 1'b1;
+    end
+  end
+
+  a_no_second_word :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_take |-> owes_q && words_q == '0);
+
+  a_word_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) owes_q && words_q == '0 |-> rep_valid);
+
+  a_no_take_while_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take |-> !rep_valid && !(owes_q && words_q == '0));
+
+  a_word_type :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> rep_data[31:28] == owed_type_q);
+
+  a_error_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_valid && owed_type_q == RT_ERROR |-> rep_data == owed_error_q);
+
   // ---------------------------------------------------------------- operation state
   a_op_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,7 +253,8 @@ endmodule
 bind ls_cmd ls_cmd_chk #(
     .N(N),
     .M(M),
-    .L(L)
+    .L(L),
+    .T_MAX(T_MAX)
 ) u_ls_cmd_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -1,6 +1,6 @@
 // ls_elim_chk: bound assertions of ls_elim: the pivots stay in reduced row-echelon form after
-// every cycle, the rank is the number of pivots and at most N, a frozen eliminator changes no
-// pivot, and every done belongs to a started solve.
+// every cycle, every reduced row is 0 in the pivot columns, the rank is the number of pivots and
+// at most N, a frozen eliminator changes no pivot, and every done belongs to a started solve.
 module ls_elim_chk
   import lin_solve_pkg::*;
 #(
@@ -16,6 +16,7 @@ module ls_elim_chk
     input logic [RANK_W-1:0] rank,
     input logic row_valid,
     input logic [KIND_W-1:0] row_kind,
+    input logic [N:0] reduced,
     input logic done,
     input logic aborted,
     input logic inconsistent,
@@ -26,36 +27,59 @@ module ls_elim_chk
   localparam logic [1:0] EL_FROZEN = 2'd2;
 
   // Pivot c is 1 in column c, 0 below it and 0 in every other pivot's column; a free slot is 0.
-  logic rref_ok;
+  // One flag per clause, as in the formal checker formal/ls_elim_props.sv, whose properties these
+  // assertions repeat.
+  logic own_column_set;
+  logic other_pivots_clear;
+  logic nothing_below;
+  logic free_slots_zero;
 
   always_comb begin
-    rref_ok = 1'b1;
+    own_column_set = 1'b1;
+    other_pivots_clear = 1'b1;
+    nothing_below = 1'b1;
+    free_slots_zero = 1'b1;
     for (int slot = 0; slot < N; slot++) begin
       if (piv_valid[slot]) begin
         if (!piv[slot][slot]) begin
-          rref_ok = 1'b0;
+          own_column_set = 1'b0;
         end
         for (int col = 0; col < N; col++) begin
           if (col < slot && piv[slot][col]) begin
-            rref_ok = 1'b0;
+            nothing_below = 1'b0;
           end
           if (col != slot && piv_valid[col] && piv[slot][col]) begin
-            rref_ok = 1'b0;
+            other_pivots_clear = 1'b0;
           end
         end
       end else if (piv[slot] != '0) begin
-        rref_ok = 1'b0;
+        free_slots_zero = 1'b0;
       end
     end
   end
 
-  a_rref :
-  assert property (@(posedge clk) disable iff (!rst_n) rref_ok);
+  a_own_column_set :
+  assert property (@(posedge clk) disable iff (!rst_n) own_column_set);
 
+  a_other_pivots_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) other_pivots_clear);
+
+  a_nothing_below :
+  assert property (@(posedge clk) disable iff (!rst_n) nothing_below);
+
+  a_free_slots_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) free_slots_zero);
+
+  // The rank is the number of pivots, except after an ABORT, which reports rank 0 and leaves the
+  // pivots until the next solve_start clears them.
   a_rank_counts_pivots :
-  assert property (@(posedge clk) disable iff (!rst_n) state != EL_IDLE |-> 32'(rank) == $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) !aborted |-> 32'(rank) == $countones(
       piv_valid
   ));
+
+  // A row reduced by the pivots is 0 in every valid pivot column.
+  a_reduced_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (reduced[N-1:0] & piv_valid) == '0);
 
   a_rank_at_most_n :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rank) <= N);
@@ -136,6 +160,7 @@ bind ls_elim ls_elim_chk #(
     .rank(rank_q),
     .row_valid(row.valid),
     .row_kind(row.kind),
+    .reduced(reduced),
     .done(done_q),
     .aborted(aborted_q),
     .inconsistent(inconsistent_q),
