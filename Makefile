@@ -272,40 +272,54 @@ coverage:
 	  u_twig_seq_cover
 
 # ---------------------------------------------------------------- formal
-# SymbiYosys proofs, one job per formal/<job>.sby, each unbounded (abc pdr or k-induction). A job
-# passes only on sby's PASS; FAIL, UNKNOWN, an error or a missing tool fails the target.
+# SymbiYosys proofs, one job per formal/<job>.sby (twig_seq's units and lin_solve's ls_<unit>
+# jobs), each unbounded (abc pdr or k-induction). A job passes only on sby's PASS for every one
+# of its tasks; FAIL, UNKNOWN, an error or a missing tool fails the target.
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs"; exit 1; }
 	mkdir -p $(BUILD)/formal
 	@fail=0; for job in $(FORMAL_JOBS); do \
+	  start=$$SECONDS; \
 	  TMPDIR=/tmp timeout 1200 sby -f --prefix $(BUILD)/formal/$$job formal/$$job.sby \
 	    >$(BUILD)/formal/$$job.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$$job.log \
 	      && ! grep 'DONE (' $(BUILD)/formal/$$job.log | grep -qv 'DONE (PASS, rc=0)'; then \
 	    echo "formal: $$job PASS ($$(grep -o 'summary: engine_0 ([^)]*)' $(BUILD)/formal/$$job.log \
-	      | sed 's/summary: engine_0 //' | sort -u | paste -sd,))"; \
+	      | sed 's/summary: engine_0 //' | sort -u | paste -sd,)) in $$((SECONDS - start)) s"; \
 	  else echo "formal: $$job FAILED (see $(BUILD)/formal/$$job.log)"; fail=1; fi; \
 	done; [ $$fail -eq 0 ]
 
 # ---------------------------------------------------------------- mutants
-# Each deliberate fault of tb/mutants.tsv on a copy of the tree against the test named for it.
+# Each deliberate fault of tb/mutants.tsv (twig_seq) and tb/lin_solve/mutants.tsv (lin_solve, its
+# benches built at the default set) on a copy of the tree against the test named for it, with a
+# summary per table. A survivor, a row that no longer applies, a build error or a time-out fails.
 MUTANT_TABLE := tb/mutants.tsv
-MUTANT_IDS = $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(MUTANT_TABLE))
-mutants: cases
+LS_MUTANT_TABLE := tb/lin_solve/mutants.tsv
+mutant_ids = $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(1))
+MUTANT_IDS = $(call mutant_ids,$(MUTANT_TABLE))
+LS_MUTANT_IDS = $(call mutant_ids,$(LS_MUTANT_TABLE))
+mutants: cases ls_cases_def
 	rm -rf $(BUILD)/mut
 	mkdir -p $(BUILD)/mut
-	$(MAKE) -k -j4 $(addprefix mutant_,$(MUTANT_IDS)) || true
-	@sort $(BUILD)/mut/results.txt
-	@total=$$(wc -l <$(BUILD)/mut/results.txt); \
-	  killed=$$(grep -c ' KILLED ' $(BUILD)/mut/results.txt); \
-	  waived=$$(grep -c ' WAIVED ' $(BUILD)/mut/results.txt); \
-	  echo "mutants: $$killed of $$total killed, $$waived waived (table rows: $(words $(MUTANT_IDS)))"; \
-	  [ $$total -eq $(words $(MUTANT_IDS)) ] && [ $$((killed + waived)) -eq $$total ] \
-	    && [ $$waived -le 2 ]
+	touch $(BUILD)/mut/results.txt $(BUILD)/mut/ls_results.txt
+	$(MAKE) -k -j4 $(addprefix mutant_,$(MUTANT_IDS)) $(addprefix ls_mutant_,$(LS_MUTANT_IDS)) || true
+	@fail=0; for table in twig_seq:results.txt:$(words $(MUTANT_IDS)) \
+	    lin_solve:ls_results.txt:$(words $(LS_MUTANT_IDS)); do \
+	  IFS=: read -r name file rows <<<"$$table"; results=$(BUILD)/mut/$$file; \
+	  sort $$results; \
+	  total=$$(wc -l <$$results); killed=$$(grep -c ' KILLED ' $$results); \
+	  waived=$$(grep -c ' WAIVED ' $$results); \
+	  echo "mutants: $$name: $$killed of $$total killed, $$waived waived (table rows: $$rows)"; \
+	  [ $$rows -gt 0 ] && [ $$total -eq $$rows ] && [ $$((killed + waived)) -eq $$total ] \
+	    && [ $$waived -le 2 ] || fail=1; \
+	done; [ $$fail -eq 0 ]
 
 mutant_%:
 	bash tb/mutant.sh $(MUTANT_TABLE) $* $(BUILD) >>$(BUILD)/mut/results.txt
+
+ls_mutant_%:
+	bash tb/mutant.sh $(LS_MUTANT_TABLE) $* $(BUILD) >>$(BUILD)/mut/ls_results.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
-# Applies one deliberate fault of tb/mutants.tsv to a copy of the tree and runs the test named for
-# it. Killed only when that test fails in simulation: a build error, a fault that does not apply
-# or a wall-clock time-out is no kill. Prints one result line "<id> <result> <detail>".
+# Applies one deliberate fault of a mutant table (tb/mutants.tsv for twig_seq,
+# tb/lin_solve/mutants.tsv for lin_solve, whose benches are built at the default set) to a copy of
+# the tree and runs the test named for it. Killed only when that test fails in simulation: a build
+# error, a fault that does not apply or a wall-clock time-out is no kill. Prints one result line
+# "<id> <result> <detail>".
 set -u
 table=$1 id=$2 build=$3
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -26,18 +28,25 @@ then
   echo "$id NOT_APPLIED '$old' is not once on $file:$line"
   exit 1
 fi
-tb_dir=tb/unit/$bench
-[[ $bench == top ]] && tb_dir=tb/top
-if ! make -C "$copy" BUILD=build "build_test_$bench" >"$copy/build.log" 2>&1; then
+if [[ $table == tb/lin_solve/* ]]; then
+  tb_dir=tb/lin_solve/unit/ls_$bench
+  [[ $bench == top ]] && tb_dir=tb/lin_solve/top
+  target=build_ls_def_$bench sim=build/ls_def/$bench/obj/sim cases=$build/ls_def
+else
+  tb_dir=tb/unit/$bench
+  [[ $bench == top ]] && tb_dir=tb/top
+  target=build_test_$bench sim=build/$bench/obj/sim cases=$build
+fi
+if ! make -C "$copy" BUILD=build "$target" >"$copy/build.log" 2>&1; then
   echo "$id BUILD_ERROR no kill (see $copy/build.log)"
   exit 1
 fi
 read -r _ seed args < <(awk -v t="$test" '$1 == t' "$copy/$tb_dir/tests.txt")
 [[ -n "${seed:-}" ]] || { echo "$id NOT_APPLIED no test $bench/$test"; exit 1; }
-# Generated top-level cases come from the unmutated tree's build folder.
-args=${args//@BUILD@/$(realpath "$build")}
+# Generated cases come from the unmutated tree's build folder.
+args=${args//@BUILD@/$(realpath "$cases")}
 # shellcheck disable=SC2086
-(cd "$copy" && timeout 900 build/$bench/obj/sim +verilator+rand+reset+2 +verilator+seed+"$seed" \
+(cd "$copy" && timeout 900 "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   $args >sim.log 2>&1)
 rc=$?
 if [[ $rc -eq 124 ]]; then
