@@ -755,6 +755,55 @@ limits on SVA:
 * ``busy`` equals the operation state; legal encodings of every state
   register.
 
+SymbiYosys proves the key control properties of three units (``make
+formal``, one job per ``formal/ls_<unit>.sby``). Each formal checker in
+``formal/`` states its properties as one-expression assertions on the unit
+alone, in an environment that leaves every input free within what the
+neighbouring units guarantee, and each property has a concurrent SVA twin in
+the unit's bound checker in ``tb/lin_solve/chk``, run in every simulation:
+
+=========  ======================================================================
+job        properties
+=========  ======================================================================
+ls_elim    for any row stream and any solve_start and ABORT strobes: every
+           valid pivot c is 1 in column c, 0 in every other valid pivot's
+           column and 0 below c, and a free slot holds 0; the rank equals the
+           number of valid pivots (after an ABORT, which reports rank 0, until
+           the next solve_start); a row reduced by the pivots is 0 in every
+           valid pivot column
+ls_cmd     for any command stream, any back-pressure on the reply stream and
+           any end of capture: a command owes exactly one reply word when it
+           is rejected or is a READ or STATUS, and none otherwise, decoded from
+           the command table and the code tables above; the owed word is
+           offered from the cycle after the command is taken until it is
+           taken, no command is taken while a word is owed or held, no command
+           gives a second word or a word it does not owe, and the word is of
+           the owed type (an ERROR word names the first failing check and the
+           opcode)
+ls_report  for any back-pressure on res, any reply stream and any query and end
+           fields, one operation at a time: each group starts with its HEADER
+           and its four state words follow back to back and in order; a word
+           on res that is not taken stays, unchanged; no HEADER or CAPTURE word
+           without its end strobe, no reply twice or changed, no reply taken
+           over one still owed, and nothing owed waits while res is empty (no
+           word dropped); ``op_done`` exactly with the operation's last word
+=========  ======================================================================
+
+All three are proved unbounded at the default parameters and at the widest
+(N = 16, M = 8, L = 8, T_MAX = 32; ls_elim and ls_report depend on N
+only), each job with one task per set: ls_cmd and ls_report by abc pdr at
+both, ls_elim by abc pdr at N = 8 and by k-induction at N = 16 (smtbmc,
+yices, depth 2), where abc pdr had not decided the rank property after four
+minutes; the properties together hold again one cycle after any state that
+satisfies them, as a reduced row always leads in a free column. No property
+is proved only at reduced parameters. ls_report's environment assumes one
+operation at a time (no end strobe while the previous operation's words are
+owed, never both strobes at once), as ls_cmd starts no operation while
+busy; ls_report's bound checker asserts it in every simulation. The
+ls_cmd proof shows that the owed word is offered and held; that it is then
+taken depends on ls_report, whose proof shows that nothing waits while res
+is empty.
+
 Synthesis check
 ===============
 
