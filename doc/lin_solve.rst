@@ -790,19 +790,19 @@ ls_report  for any back-pressure on res, any reply stream and any query and end
 =========  ======================================================================
 
 All three are proved unbounded at the default parameters and at the widest
-(N = 16, M = 8, L = 8, T_MAX = 32; ls_elim and ls_report depend on N
-only), each job with one task per set: ls_cmd and ls_report by abc pdr at
-both, ls_elim by abc pdr at N = 8 and by k-induction at N = 16 (smtbmc,
-yices, depth 2), where abc pdr had not decided the rank property after four
-minutes; the properties together hold again one cycle after any state that
-satisfies them, as a reduced row always leads in a free column. No property
-is proved only at reduced parameters. ls_report's environment assumes one
-operation at a time (no end strobe while the previous operation's words are
-owed, never both strobes at once), as ls_cmd starts no operation while
-busy; ls_report's bound checker asserts it in every simulation. The
-ls_cmd proof shows that the owed word is offered and held; that it is then
-taken depends on ls_report, whose proof shows that nothing waits while res
-is empty.
+(N = 16, M = 8, L = 8, T_MAX = 32; ls_elim and ls_report depend on N only),
+each job with one task per set: ls_cmd and ls_report by abc pdr at both,
+ls_elim by abc pdr at N = 8 and by k-induction at N = 16 (smtbmc, yices,
+depth 2), where abc pdr had not decided the rank property after ten minutes;
+the properties together are inductive, as a reduced row always leads in a
+free column. No property is proved only at reduced parameters.
+
+ls_report's environment assumes one operation at a time (no end strobe while
+the previous operation's words are owed, never both strobes at once), as
+ls_cmd starts no operation while busy; ls_report's bound checker asserts it
+in every simulation. The ls_cmd proof shows that the owed word is offered
+and held; that it is then taken depends on ls_report, whose proof shows that
+nothing waits while res is empty.
 
 Synthesis check
 ===============

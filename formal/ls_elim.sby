@@ -1,5 +1,7 @@
 # ls_elim: reduced row-echelon form of the pivots, rank = number of pivots, every reduced row 0 in
-# the pivot columns, for any row stream. Proved at the default N = 8 and at the widest N = 16.
+# the pivot columns, for any row stream. Proved at the default N = 8 by abc pdr and at the widest
+# N = 16 by k-induction at depth 2: there abc pdr had not decided the rank property after ten
+# minutes, while the properties together are inductive (a reduced row leads in a free column).
 [tasks]
 defaults
 widest

@@ -46,8 +46,8 @@ first companion, lin_solve, is in this repository (see below).
 | `tb/soak/` | constrained-random command soak of the whole block against a transaction model |
 | `tb/gate/` | plain gate-level bench for Icarus and the model script that writes its vectors |
 | `tb/lin_solve/` | lin_solve's checkers, unit benches and top-level bench |
-| `tb/mutants.tsv` | the mutation table (deliberate test bugs, applied to a copy by `make mutants`) |
-| `formal/` | SymbiYosys jobs with their formal checkers and environments; `formal/eqy/` equivalence proofs of two waived mutants |
+| `tb/mutants.tsv`, `tb/lin_solve/mutants.tsv` | the mutation tables of twig_seq and lin_solve (deliberate test bugs, applied to a copy by `make mutants`) |
+| `formal/` | SymbiYosys jobs with their formal checkers and environments (lin_solve's are `ls_<unit>`); `formal/eqy/` equivalence proofs of the waived mutants |
 | `tests/cases/` | hand-written top-level cases |
 | `model/` | Python reference model: Mealy machines, weighted successor trees, GF(2) reconstruction rows, the sequencer, case generators, lin_solve's solver model, pytest |
 | `syn/` | timing constraints and OpenROAD-flow-scripts settings for sky130hd, the layout report reader; `syn/lin_solve/` for lin_solve |
@@ -73,12 +73,14 @@ Test command (what CI runs through `.ci/run`):
   parameters), merged; `tb/cov_report.py` prints the RTL's line and branch coverage and fails
   under 90 % or when a cover point of [doc/test_plan.rst](doc/test_plan.rst) was not hit.
   `tb/coverage.vlt` holds the exclusions with their reasons (only the benches and checkers).
-- `make formal`: every SymbiYosys job in `formal/`; a job passes only on sby's PASS (an
-  undecided proof, an error or a missing tool fails the target).
-- `make mutants`: each of the 30 deliberate faults of `tb/mutants.tsv` on a copy of the tree
-  against the test the table names for it; a survivor without a waiver, a fault that no longer
-  applies, a build error or a time-out fails the target. `tb/README.rst` has the table of
-  results.
+- `make formal`: every SymbiYosys job in `formal/`, twig_seq's and lin_solve's; a job passes
+  only on sby's PASS for each of its tasks (an undecided proof, an error or a missing tool
+  fails the target).
+- `make mutants`: each of the 30 deliberate faults of `tb/mutants.tsv` and the 20 of
+  `tb/lin_solve/mutants.tsv` on a copy of the tree against the test the table names for it
+  (lin_solve's benches built at the default set), with a summary line per table; a survivor
+  without a waiver, a fault that no longer applies, a build error or a time-out fails the
+  target. `tb/README.rst` has both tables of results.
 
 Parameter sets: lint, elab and test also run twig_seq at `narrow` (X_W=1 Y_W=1 NODES=2 W_W=1
 M=1 L=1 K_MAX=8 TIMEOUT_CYC=2 LABEL_W=1 RUN_W=1) and `wide` (X_W=4 Y_W=4 NODES=32 W_W=8 M=8 L=8
@@ -204,8 +206,16 @@ CAPTURE_TIMEOUT.
 - Pre-route timing (`make ls_syn`, N=16 M=8 L=8 T_MAX=32, sky130hd, to floorplan): 22,040
   cells, worst setup slack +6.52 ns at the slow corner, +13.08 ns at the fast one; the
   one-cycle reduce-and-insert of ls_elim has +11.49 ns, so it is not pipelined.
-- Not run for lin_solve: placement and routing, hold timing, a netlist simulation, coverage,
-  formal proofs and mutants.
+- `make formal` with lin_solve's jobs: all nine jobs PASS. lin_solve's three prove their
+  properties (doc/lin_solve.rst, "Invariants") at the default and at the widest parameters:
+  ls_cmd 21 s and ls_report 5 s by abc pdr, ls_elim 72 s (abc pdr at N=8, k-induction at
+  N=16); twig_seq's six pass as before, 5 to 9 s each. Their SVA twins ran in `make ls_test`
+  (72 passed, 0 failed).
+- `make mutants` for lin_solve's table (`tb/lin_solve/mutants.tsv`) with three rows of
+  twig_seq's: `mutants: lin_solve: 18 of 20 killed, 2 waived` in 6.5 minutes; the waived two
+  (ls16, ls17) are equivalent, proved with eqy (`formal/eqy/`). twig_seq's whole table was not
+  re-run with the two-table target (11 of its rows were, m01 to m10 and m13, all killed).
+- Not run for lin_solve: placement and routing, hold timing, a netlist simulation, coverage.
 
 ## Known issues
 
