@@ -208,9 +208,10 @@ CAPTURE_TIMEOUT.
   one-cycle reduce-and-insert of ls_elim has +11.49 ns, so it is not pipelined.
 - `make formal` with lin_solve's jobs: all nine jobs PASS. lin_solve's three prove their
   properties (doc/lin_solve.rst, "Invariants") at the default and at the widest parameters:
-  ls_cmd 21 s and ls_report 5 s by abc pdr, ls_elim 72 s (abc pdr at N=8, k-induction at
-  N=16); twig_seq's six pass as before, 5 to 9 s each. Their SVA twins ran in `make ls_test`
-  (72 passed, 0 failed).
+  ls_cmd and ls_report by abc pdr, ls_elim by abc pdr at N=8 and k-induction at N=16. In two
+  runs on the shared machine the whole target took 2 min 20 s and 1 min 5 s; ls_elim is the
+  longest job (72 s and 32 s), ls_cmd 21 s and 5 s, ls_report 5 s and 3 s, twig_seq's six 1 to
+  9 s each. The proofs' SVA twins ran in `make ls_test` (72 passed, 0 failed).
 - `make mutants` for lin_solve's table (`tb/lin_solve/mutants.tsv`) with three rows of
   twig_seq's: `mutants: lin_solve: 18 of 20 killed, 2 waived` in 6.5 minutes; the waived two
   (ls16, ls17) are equivalent, proved with eqy (`formal/eqy/`). twig_seq's whole table was not
