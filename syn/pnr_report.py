@@ -20,7 +20,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [get_clocks clk]
-set accept_ports [get_ports -quiet {y_data[*]}]
+set accept_ports {}
+if {$::env(DESIGN_NAME) == "twig_seq"} {
+  set accept_ports [get_ports {y_data[*]}]
+}
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
     set worst [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
@@ -33,6 +36,12 @@ foreach corner $::env(CORNERS) {
   }
   set worst [lindex [find_timing_paths -path_delay max -scenes $corner -sort_by_slack] 0]
   puts "PNR_REPORT insertion $corner [$worst target_clk_delay] [get_full_name [$worst pin]]"
+  set inputs [lindex [find_timing_paths -path_delay max -scenes $corner \
+    -from [all_inputs -no_clocks] -sort_by_slack] 0]
+  puts "PNR_REPORT input_setup $corner [$inputs slack] [get_full_name [$inputs pin]]"
+  set outputs [lindex [find_timing_paths -path_delay max -scenes $corner \
+    -to [all_outputs] -sort_by_slack] 0]
+  puts "PNR_REPORT output_setup $corner [$outputs slack] [get_full_name [$outputs pin]]"
 }
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -86,6 +95,21 @@ def run_sta(design_config, work_home, objects):
         raise ReportError(f"STA run failed (exit {done.returncode}): {done.stdout[-2000:]}"
                           f"{done.stderr[-2000:]}")
     return lines
+
+
+def assumed_insertion(design_config):
+    """The clock-tree insertion delay the constraints give the virtual I/O clock."""
+    config = Path(design_config).read_text()
+    sdc = re.search(r"^export SDC_FILE\s*=\s*\$\(REPO_ROOT\)/(\S+)", config, re.M)
+    if not sdc:
+        raise ReportError(f"{design_config}: no SDC_FILE under REPO_ROOT")
+    sdc_path = Path(design_config).resolve().parent
+    while not (sdc_path / sdc.group(1)).is_file() and sdc_path != sdc_path.parent:
+        sdc_path = sdc_path.parent
+    found = re.search(r"^set clk_insertion\s+([0-9.]+)", (sdc_path / sdc.group(1)).read_text(), re.M)
+    if not found:
+        raise ReportError(f"{sdc.group(1)}: no clk_insertion")
+    return float(found.group(1))
 
 
 def design_name(design_config):
@@ -145,11 +169,24 @@ def main(design_config, work_home):
     if unrouted or routed_flag != "1":
         misses.append("unrouted")
     accept = design == "twig_seq"
+    assumed = assumed_insertion(design_config)
     for corner in CORNERS:
-        if ("insertion", corner) not in figures:
-            raise ReportError(f"STA gave no clock insertion delay at {corner}")
-        print(f"clock arrival {corner:4}         {figures[('insertion', corner)][0]:8.3f} ns"
-              " at the worst setup endpoint (the constraints assume 1.8 ns for the I/O clock)")
+        for name in ("insertion", "input_setup", "output_setup"):
+            if (name, corner) not in figures:
+                raise ReportError(f"STA gave no {name} figure at {corner}")
+        arrival = figures[("insertion", corner)][0]
+        print(f"clock arrival {corner:4}         {arrival:8.3f} ns at the worst setup endpoint"
+              f" (the virtual I/O clock carries {assumed:.3f} ns)")
+        # Where the real tree is shorter than the virtual clock's latency, paths to outputs gain
+        # the difference; where it is longer, paths from inputs do. The gaining side must meet
+        # timing without that credit.
+        for name, label, credit in (("input_setup", "from inputs", max(0.0, arrival - assumed)),
+                                    ("output_setup", "to outputs", max(0.0, assumed - arrival))):
+            slack, endpoint = figures[(name, corner)]
+            print(f"setup {corner:4} {label:16} {slack:+8.3f} ns  at {endpoint}"
+                  f" ({slack - credit:+.3f} ns without {credit:.3f} ns of tree credit)")
+            if slack - credit < 0:
+                misses.append(f"{label} {corner}")
         for kind in ("setup", "hold"):
             paths = [(kind, "worst")]
             if accept:
