@@ -1,6 +1,7 @@
 // cmd_rx: command parser and table writer of twig-seq. Takes one command word per cycle, range-
 // and state-checks it, and either performs it through registered one-cycle strobes to the units
-// or rejects it with exactly one error word. Reports (error, VALIDATE, STATUS, READ) go out on rep.
+// or rejects it with exactly one error word. Reports (error, VALIDATE, STATUS, READ, READ_EXT) go
+// out on rep.
 module cmd_rx
   import twig_seq_pkg::*;
 #(
@@ -23,6 +24,10 @@ module cmd_rx
     ctl_val_if.ctl val,
     ctl_walk_if.ctl walk,
     ctl_lin_if.ctl lin,
+    ctl_per_if.ctl per,
+    ctl_trace_if.ctl trace,
+    ctl_irq_if.ctl irq,
+    irq_evt_if.cmd evt,
     word_stream_if.src rep
 );
 
@@ -43,11 +48,13 @@ module cmd_rx
   localparam logic [F_MASK_W-1:0] MASK_BAD_BITS = ~F_MASK_W'((1 << MASK_BITS) - 1);
   localparam logic [F_COUNT_W-1:0] COUNT_BAD_BITS = ~F_COUNT_W'((1 << RUN_W) - 1);
   localparam logic [F_INJ_W-1:0] INJ_BAD_BITS = ~F_INJ_W'((1 << L) - 1);
+  localparam logic [F_IRQ_W-1:0] IRQ_BAD_BITS = ~F_IRQ_W'((1 << IRQ_N) - 1);
   // Limits that are not powers of two; one spare bit where the limit itself needs it.
   localparam logic [F_NODE_W:0] NODE_LIMIT = (F_NODE_W + 1)'(NODES);
   localparam logic [F_VALUE_W-1:0] CHILD_LIMIT = F_VALUE_W'(NODES);
   localparam logic [F_ROW_W:0] ROW_LIMIT = (F_ROW_W + 1)'(L);
   localparam logic [F_K_W-1:0] K_LIMIT = F_K_W'(K_MAX);
+  localparam logic [F_TINDEX_W:0] TINDEX_LIMIT = (F_TINDEX_W + 1)'(NODES);
 
   localparam logic [3:0] ERR_NONE = 4'd0;
   localparam logic [F_KIND_W-1:0] KIND_RESERVED = 2'd3;
@@ -60,7 +67,7 @@ module cmd_rx
     S_VALIDATE,  // validator running, waiting for done
     S_SWAP,      // swap_req raised, waiting for swap_ack
     S_STATUS,    // one cycle for the strobes of earlier commands to land before the snapshot
-    S_READ,      // as S_STATUS for READ; a bank item waits here for the validator's answer
+    S_READ,      // as S_STATUS for READ and READ_EXT; a bank item waits for the validator
     S_COMMIT     // commit raised, waiting for commit_ack
   } state_t;
 
@@ -84,10 +91,17 @@ module cmd_rx
   logic [F_K_W-1:0] f_k;
   logic [F_COUNT_W-1:0] f_count;
   logic f_quiet;
+  logic f_periodic;
+  logic f_stop;
   logic f_active;
   logic [F_ITEM_W-1:0] f_item;
   logic [F_SUB_W-1:0] f_sub;
   logic [F_INJ_W-1:0] f_inj;
+  logic [F_MODE_W-1:0] f_mode;
+  logic [F_IRQ_W-1:0] f_irq;
+  logic [F_PERIOD_W-1:0] f_period;
+  logic [F_XITEM_W-1:0] f_xitem;
+  logic [F_TINDEX_W-1:0] f_tindex;
 
   assign opcode = cmd_data[OPC_LSB+:OPC_W];
   assign cmd_bank = cmd_data[BANK_BIT];
@@ -105,10 +119,17 @@ module cmd_rx
   assign f_k = cmd_data[F_K_LSB+:F_K_W];
   assign f_count = cmd_data[F_COUNT_LSB+:F_COUNT_W];
   assign f_quiet = cmd_data[F_QUIET_BIT];
+  assign f_periodic = cmd_data[F_PERIODIC_BIT];
+  assign f_stop = cmd_data[F_STOP_BIT];
   assign f_active = cmd_data[F_ACTIVE_BIT];
   assign f_item = cmd_data[F_ITEM_LSB+:F_ITEM_W];
   assign f_sub = cmd_data[F_SUB_LSB+:F_SUB_W];
   assign f_inj = cmd_data[F_INJ_LSB+:F_INJ_W];
+  assign f_mode = cmd_data[F_MODE_LSB+:F_MODE_W];
+  assign f_irq = cmd_data[F_IRQ_LSB+:F_IRQ_W];
+  assign f_period = cmd_data[F_PERIOD_LSB+:F_PERIOD_W];
+  assign f_xitem = cmd_data[F_XITEM_LSB+:F_XITEM_W];
+  assign f_tindex = cmd_data[F_TINDEX_LSB+:F_TINDEX_W];
 
   // ---------------------------------------------------------------- registers
   logic cmd_ready_q;
@@ -129,6 +150,9 @@ module cmd_rx
   logic run_start_q;
   logic [RUN_W-1:0] run_count_q;
   logic run_quiet_q;
+  logic run_periodic_q;
+  logic run_stop_q;
+  logic arm_q;
   logic abort_q;
   logic run_sent_q;
   logic [SUM_W-1:0] budget_q;
@@ -140,6 +164,14 @@ module cmd_rx
   logic fail_clr_q;
   logic inj_arm_q;
   logic [L-1:0] inj_bits_q;
+  logic mode_wr_q;
+  logic [F_MODE_W-1:0] mode_q;
+  logic mask_wr_q;
+  logic irq_clr_q;
+  logic [IRQ_N-1:0] irq_bits_q;
+  logic period_wr_q;
+  logic [PER_W-1:0] period_q;
+  logic error_evt_q;
   logic bank_error_q;
   logic rd_req_q;
   logic rd_of_bank_q;
@@ -149,6 +181,9 @@ module cmd_rx
   logic [Y_W-1:0] rd_resp_q;
   logic [X_W-1:0] rd_sym_q;
   logic [2:0] rd_row_q;
+  logic rd_ext_q;
+  logic [F_XITEM_W-1:0] rd_xitem_q;
+  logic [F_TINDEX_W-1:0] rd_tindex_q;
   logic rep_valid_q;
   logic [CMD_W-1:0] rep_data_q;
 
@@ -158,11 +193,17 @@ module cmd_rx
   logic is_bank_write;
   logic is_clear_fail;
   logic is_lin_test;
+  logic is_trace_mode;
+  logic is_irq_mask;
+  logic is_irq_clear;
+  logic is_set_period;
+  logic is_read_ext;
   logic range_bad;
   logic read_of_bank;
   logic node_bad;
   logic shadow_validated;
   logic run_busy;
+  logic periodic_busy;
   logic [3:0] reject_reason;
   logic accept;
 
@@ -178,6 +219,11 @@ module cmd_rx
     is_bank_write = 1'b0;
     is_clear_fail = 1'b0;
     is_lin_test = 1'b0;
+    is_trace_mode = 1'b0;
+    is_irq_mask = 1'b0;
+    is_irq_clear = 1'b0;
+    is_set_period = 1'b0;
+    is_read_ext = 1'b0;
     range_bad = 1'b0;
     unique case (opcode)
       OPC_NOP, OPC_VALIDATE, OPC_SWAP, OPC_ABORT, OPC_STATUS: ;
@@ -223,6 +269,24 @@ module cmd_rx
             is_lin_test = 1'b1;
             range_bad   = (f_inj == '0) || |(f_inj & INJ_BAD_BITS);
           end
+          SUB_TRACE_MODE: is_trace_mode = 1'b1;
+          SUB_IRQ_MASK: begin
+            is_irq_mask = 1'b1;
+            range_bad   = |(f_irq & IRQ_BAD_BITS);
+          end
+          SUB_IRQ_CLEAR: begin
+            is_irq_clear = 1'b1;
+            range_bad = |(f_irq & IRQ_BAD_BITS);
+          end
+          SUB_SET_PERIOD: begin
+            is_set_period = 1'b1;
+            range_bad = f_period < PERIOD_MIN;
+          end
+          SUB_READ_EXT: begin
+            is_read_ext = 1'b1;
+            range_bad = (f_xitem > XI_LAST)
+                || ((f_xitem == XI_TRACE_ENTRY) && ({1'b0, f_tindex} >= TINDEX_LIMIT));
+          end
           default: opcode_known = 1'b0;
         endcase
       end
@@ -239,6 +303,10 @@ module cmd_rx
   // so two back-to-back RUN words cannot both start.
   assign run_busy = walk.busy || run_sent_q;
 
+  // period_tmr shows active from the cycle after its arm strobe; a periodic RUN word whose arm is
+  // still in flight counts as an active check, so a RUN right behind it is refused as PERIODIC.
+  assign periodic_busy = per.active || arm_q;
+
   // First failing check names the reason: UNKNOWN_OP, RANGE, then the state checks.
   always_comb begin
     reject_reason = ERR_NONE;
@@ -250,6 +318,8 @@ module cmd_rx
       reject_reason = ERR_ACTIVE_BANK;
     end else if (opcode == OPC_SWAP && !shadow_validated) begin
       reject_reason = ERR_NOT_VALIDATED;
+    end else if (opcode == OPC_RUN && periodic_busy) begin
+      reject_reason = ERR_PERIODIC;
     end else if (opcode == OPC_RUN && run_busy) begin
       reject_reason = ERR_BUSY;
     end else if (opcode == OPC_RUN && !bank.validated[bank.active_bank]) begin
@@ -286,9 +356,12 @@ module cmd_rx
   end
 
   // READ answers: bank items from the validator's registered read port, the others from cmd_rx
-  // and lin_chk in the cycle after the READ word, once earlier strobes have landed.
+  // and lin_chk in the cycle after the READ word, once earlier strobes have landed. READ_EXT is
+  // answered the same way from the registers of period_tmr, trace_buf and irq_ctl.
   logic [CMD_W-1:0] read_bank_word;
   logic [CMD_W-1:0] read_local_word;
+  logic [CMD_W-1:0] read_ext_word;
+  logic [R_EXT_PAYLOAD_W-1:0] ext_payload;
 
   always_comb begin
     unique case (rd_item_q)
@@ -335,6 +408,55 @@ module cmd_rx
     endcase
   end
 
+  always_comb begin
+    case (rd_xitem_q)
+      XI_TRACE_HDR: begin
+        ext_payload = make_trace_hdr(
+          trace.mode_q,
+          trace.kept,
+          trace.frozen,
+          trace.seq,
+          trace.hdr_status,
+          8'(trace.hdr_index),
+          6'(trace.hdr_length)
+        );
+      end
+      XI_TRACE_VERDICT: begin
+        ext_payload = make_trace_verdict(R_LEAF_W'(trace.hdr_leaf), trace.seq,
+                                         R_SUM_W'(trace.hdr_weight_sum));
+      end
+      XI_TRACE_ENTRY: begin
+        ext_payload = make_trace_entry(
+          trace.seq,
+          trace.entry_valid,
+          R_NODE_W'(trace.entry_node),
+          rd_tindex_q,
+          trace.entry_has_y,
+          4'(trace.entry_y),
+          4'(trace.entry_x)
+        );
+      end
+      XI_IRQ: ext_payload = make_irq_report(irq.irq, irq.mask_q, irq.status_q);
+      XI_PERIOD: ext_payload = per.period_q;
+      XI_PER_DONE: ext_payload = per.periods_done;
+      XI_PER_FAILED: ext_payload = per.periods_failed;
+      XI_PER_OVERRUN: ext_payload = per.overruns;
+      default: begin
+        ext_payload = make_state2(
+          per.active,
+          per.pending,
+          per.stop,
+          trace.mode_q,
+          trace.kept,
+          trace.frozen,
+          trace.recording,
+          8'(per.count)
+        );
+      end
+    endcase
+    read_ext_word = make_ext_report(rd_xitem_q, ext_payload);
+  end
+
   // ---------------------------------------------------------------- sequencing
   logic rep_load;
   logic [CMD_W-1:0] rep_word;
@@ -355,7 +477,7 @@ module cmd_rx
             state_d = S_SWAP;
           end else if (opcode == OPC_STATUS) begin
             state_d = S_STATUS;
-          end else if (opcode == OPC_READ) begin
+          end else if (opcode == OPC_READ || is_read_ext) begin
             state_d = S_READ;
           end else if (opcode == OPC_SET_LIN) begin
             state_d = S_COMMIT;
@@ -387,7 +509,11 @@ module cmd_rx
       end
       S_READ: begin
         // A bank item's rd_req is out in the first cycle here and rd_ack answers in the next.
-        if (!rd_of_bank_q) begin
+        if (rd_ext_q) begin
+          rep_load = 1'b1;
+          rep_word = read_ext_word;
+          state_d  = S_REPORT;
+        end else if (!rd_of_bank_q) begin
           rep_load = 1'b1;
           rep_word = read_local_word;
           state_d  = S_REPORT;
@@ -424,6 +550,12 @@ module cmd_rx
       commit_q <= 1'b0;
       fail_clr_q <= 1'b0;
       inj_arm_q <= 1'b0;
+      arm_q <= 1'b0;
+      mode_wr_q <= 1'b0;
+      mask_wr_q <= 1'b0;
+      irq_clr_q <= 1'b0;
+      period_wr_q <= 1'b0;
+      error_evt_q <= 1'b0;
       rd_req_q <= 1'b0;
       bank_error_q <= 1'b0;
       budget_q <= '1;
@@ -440,6 +572,14 @@ module cmd_rx
       commit_q <= state_d == S_COMMIT;
       fail_clr_q <= accept && is_clear_fail;
       inj_arm_q <= accept && is_lin_test;
+      arm_q <= accept && opcode == OPC_RUN && f_periodic;
+      mode_wr_q <= accept && is_trace_mode;
+      mask_wr_q <= accept && is_irq_mask;
+      irq_clr_q <= accept && is_irq_clear;
+      period_wr_q <= accept && is_set_period;
+      // Registered: irq ERROR rises with the error word's first cycle on rep, which keeps the
+      // command checks off irq_ctl's input.
+      error_evt_q <= cmd_take && reject_reason != ERR_NONE;
       rd_req_q <= accept && opcode == OPC_READ && read_of_bank;
       // A bank error at the edge of a CLEAR_FAIL is a new one and stays visible.
       if (bank_error_set) begin
@@ -458,10 +598,12 @@ module cmd_rx
     end
   end
 
-  // Payload registers need no reset: each is loaded together with its strobe and is read only
-  // while that strobe (or rep valid) is high.
+  // Payload registers need no reset and load on every word taken, whatever the checks decide: a
+  // payload is read only with its strobe (or its level, or in the state its command holds), so a
+  // rejected word's payload is never used, and the checks stay off these enables. The error word
+  // loads in the same way; rep valid, which waits for the checks, says whether it is sent.
   always_ff @(posedge clk) begin
-    if (accept && is_bank_write) begin
+    if (cmd_take) begin
       unique case (opcode)
         OPC_CLEAR: wr_op_q <= WROP_CLEAR;
         OPC_SET_WEIGHT: wr_op_q <= WROP_WEIGHT;
@@ -478,34 +620,31 @@ module cmd_rx
       wr_value_q <= f_value[VAL_W-1:0];
       wr_weight_q <= f_weight[W_W-1:0];
       wr_yalpha_q <= f_yalpha[NRESP-1:0];
-    end
-    if (accept && opcode == OPC_VALIDATE) begin
       val_active_q <= f_active;
-    end
-    if (accept && opcode == OPC_RUN) begin
       run_count_q <= f_count[RUN_W-1:0];
-      run_quiet_q <= f_quiet;
-    end
-    if (accept && is_lin_test) begin
+      // A periodic RUN is quiet whatever its quiet bit says.
+      run_quiet_q <= f_quiet || f_periodic;
+      run_periodic_q <= f_periodic;
+      run_stop_q <= f_stop;
       inj_bits_q <= f_inj[L-1:0];
-    end
-    if (accept && opcode == OPC_READ) begin
       rd_of_bank_q <= read_of_bank;
+      rd_ext_q <= opcode == OPC_EXT;
       rd_item_q <= f_item;
       rd_bank_q <= cmd_bank;
       rd_node_q <= f_node[NODE_W-1:0];
       rd_resp_q <= f_resp[Y_W-1:0];
       rd_sym_q <= f_sym[X_W-1:0];
       rd_row_q <= f_row;
-    end
-    if (accept && opcode == OPC_SET_LIN_ROW) begin
-      row_idx_q  <= f_row;
+      rd_xitem_q <= f_xitem;
+      rd_tindex_q <= f_tindex;
+      row_idx_q <= f_row;
       row_mask_q <= f_mask[MASK_BITS-1:0];
-    end
-    if (accept && opcode == OPC_SET_LIN) begin
       commit_k_q <= f_k;
+      mode_q <= f_mode;
+      irq_bits_q <= f_irq[IRQ_N-1:0];
+      period_q <= f_period;
     end
-    if (rep_load) begin
+    if (cmd_take || rep_load) begin
       rep_data_q <= rep_word;
     end
   end
@@ -538,6 +677,7 @@ module cmd_rx
   assign walk.run_start = run_start_q;
   assign walk.run_count = run_count_q;
   assign walk.run_quiet = run_quiet_q;
+  assign walk.run_periodic = run_periodic_q;
   assign walk.run_abort = abort_q;
   assign walk.fail_clr = fail_clr_q;
   assign walk.budget = budget_q;
@@ -550,6 +690,27 @@ module cmd_rx
   assign lin.inj_arm = inj_arm_q;
   assign lin.inj_bits = inj_bits_q;
   assign lin.rd_row = rd_row_q;
+
+  // A periodic RUN drives run_start and arm together, ABORT run_abort and abort together.
+  assign per.period_wr = period_wr_q;
+  assign per.period = period_q;
+  assign per.arm = arm_q;
+  assign per.arm_count = run_count_q;
+  assign per.arm_stop = run_stop_q;
+  assign per.abort = abort_q;
+
+  assign trace.mode_wr = mode_wr_q;
+  assign trace.mode = mode_q;
+  assign trace.rd_index = rd_tindex_q[NODE_W-1:0];
+
+  assign irq.mask_wr = mask_wr_q;
+  assign irq.mask = irq_bits_q;
+  assign irq.clr = irq_clr_q;
+  assign irq.clr_bits = irq_bits_q;
+
+  assign evt.bank_error = bank_error_set;
+  assign evt.error_word = error_evt_q;
+  assign evt.validate_done = val.done;
 
   assign rep.valid = rep_valid_q;
   assign rep.data = rep_data_q;

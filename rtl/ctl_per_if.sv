@@ -10,7 +10,11 @@ interface ctl_per_if #(
   logic arm;  // one-cycle strobe: a RUN word with the periodic bit; sent only while inactive
   logic [RUN_W-1:0] arm_count;  // with arm: experiments of each period's RUN
   logic arm_stop;  // with arm: end the check after its first failing period
+  // The command's own name; it only clashes with a C++ word in Verilator's generated model,
+  // which renames it.
+  /* verilator lint_off SYMRSVDWORD */
   logic abort;  // one-cycle strobe (ABORT): end the check now
+  /* verilator lint_on SYMRSVDWORD */
   logic active;  // a periodic check is active (registered)
   logic pending;  // a period's start waits for the previous RUN to end
   logic stop;  // the active check ends after its first failing period

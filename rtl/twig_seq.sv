@@ -1,4 +1,4 @@
-// twig_seq: on-chip experiment sequencer top level. Flat ports (doc/spec.rst, "Ports"); the six
+// twig_seq: on-chip experiment sequencer top level. Flat ports (doc/spec.rst, "Ports"); the nine
 // units talk through the interfaces instanced here. Every output is driven from a register.
 module twig_seq #(
     parameter int X_W = 2,
@@ -35,7 +35,8 @@ module twig_seq #(
     output logic lin_rec_mismatch,
     output logic lin_alarm,
     output logic busy,
-    output logic fail
+    output logic fail,
+    output logic irq
 );
 
   // Supported parameter ranges: the fixed command and result fields are sized for these.
@@ -114,6 +115,31 @@ module twig_seq #(
       .K_MAX(K_MAX)
   ) ctl_lin ();
 
+  ctl_per_if #(.RUN_W(RUN_W)) ctl_per ();
+
+  walk_per_if #(.RUN_W(RUN_W)) walk_per ();
+
+  ctl_trace_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) ctl_trace ();
+
+  walk_trace_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) walk_trace ();
+
+  ctl_irq_if ctl_irq ();
+  irq_evt_if irq_evt ();
+
   word_stream_if cmd_words ();
   word_stream_if walk_words ();
   word_stream_if lin_words ();
@@ -138,6 +164,10 @@ module twig_seq #(
       .val(ctl_val.ctl),
       .walk(ctl_walk.ctl),
       .lin(ctl_lin.ctl),
+      .per(ctl_per.ctl),
+      .trace(ctl_trace.ctl),
+      .irq(ctl_irq.ctl),
+      .evt(irq_evt.cmd),
       .rep(cmd_words.src)
   );
 
@@ -189,7 +219,10 @@ module twig_seq #(
       .fail(fail),
       .ctl(ctl_walk.walker),
       .bank(walk_bank.walker),
-      .verdict(walk_words.src)
+      .verdict(walk_words.src),
+      .per(walk_per.walker),
+      .trace(walk_trace.walker),
+      .evt(irq_evt.walker)
   );
 
   lin_chk #(
@@ -210,6 +243,44 @@ module twig_seq #(
       .ctl(ctl_lin.lin),
       .rep(lin_words.src)
   );
+
+  period_tmr #(
+      .RUN_W(RUN_W)
+  ) u_period_tmr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl_per.per),
+      .walk (walk_per.per),
+      .evt  (irq_evt.per)
+  );
+
+  trace_buf #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) u_trace_buf (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl_trace.trace),
+      .walk (walk_trace.trace),
+      .evt  (irq_evt.trace)
+  );
+
+  // lin_chk's alarm is a level; irq_ctl takes its rise as the LIN_ALARM event.
+  assign irq_evt.lin_alarm = lin_alarm;
+
+  irq_ctl u_irq_ctl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl_irq.irq_unit),
+      .evt  (irq_evt.irq_unit)
+  );
+
+  // irq comes from irq_ctl's register.
+  assign irq = ctl_irq.irq;
 
   res_tx u_res_tx (
       .clk(clk),
