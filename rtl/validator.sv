@@ -24,13 +24,18 @@ module validator
 
   // Pipeline, one node per stage per cycle:
   //   fetch   read the node's entry from the bank (fetch_node), register it;
-  //   look-up check symbol and children, look up the children's path weights, register them;
-  //   sum     heaviest child plus own weight, store it; at the root, compare with the budget.
+  //   look-up check symbol and children, look up the stored path weights of the children and
+  //           register the heaviest of them;
+  //   sum     own weight plus the heaviest child, store it;
+  //   budget  the root's heaviest path against the budget.
   // A node's children all have larger indices, so they have left the sum stage before the node
-  // is looked up, except the node just above it, which is in the sum stage in the same cycle and
-  // whose sum is forwarded. Faults are found in the look-up stage, in pass order; only the
-  // budget check waits for the sum. A full pass gives done NODES+2 cycles after start. The symbol
-  // weights and the output alphabet are checked in the cycle of start, ahead of every node.
+  // is looked up, except the node just above it, which is in the sum stage in the same cycle. Its
+  // sum is not forwarded into the look-up (that would chain the sum's maximum and add into the
+  // next node's maximum): the look-up only flags the branch, and the sum stage of the node below
+  // takes the registered sum of the node above as one more candidate. Faults are found in the
+  // look-up stage, in pass order; only the budget check waits for the sum. A full pass gives done
+  // NODES+3 cycles after start. The symbol weights and the output alphabet are checked in the
+  // cycle of start, ahead of every node.
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -101,12 +106,19 @@ module validator
   logic [NRESP-1:0][1:0] lk_kind;
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
-  // Sum stage registers.
+  // Sum stage registers: the heaviest stored child path and whether a child is the node summed
+  // in the cycle before (its sum is in last_sum).
   logic sum_valid;
   logic [NODE_W-1:0] sum_node;
   logic sum_used;
   logic [W_W-1:0] sum_weight;
-  logic [NRESP-1:0][SUM_W-1:0] sum_branch;
+  logic [SUM_W-1:0] sum_stored_max;
+  logic sum_fwd;
+  logic [SUM_W-1:0] last_sum;
+
+  // Budget stage registers: the root's heaviest path.
+  logic bud_valid;
+  logic [SUM_W-1:0] bud_weight;
 
   // Per-node results of the running pass; entries of nodes not yet looked up (or summed) are
   // never read, so they need no clearing between passes.
@@ -133,33 +145,23 @@ module validator
   logic [SUM_W-1:0] node_path_weight;
   logic over_budget;
 
-  // Heaviest branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels deep
-  // rather than a chain of 2^Y_W.
-  always_comb begin
-    logic [NRESP-1:0][SUM_W-1:0] max_tree;
-
-    max_tree = sum_branch;
-    for (int span = 1; span < NRESP; span = span * 2) begin
-      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
-        if (max_tree[low+span] > max_tree[low]) begin
-          max_tree[low] = max_tree[low+span];
-        end
-      end
-    end
-    heaviest_below = max_tree[0];
-  end
-
+  assign heaviest_below = (sum_fwd && (last_sum > sum_stored_max)) ? last_sum : sum_stored_max;
   // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
   assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
-  assign over_budget = node_path_weight > ctl.budget;
+
+  // ---------------------------------------------------------------- budget stage
+  assign over_budget = bud_weight > ctl.budget;
 
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
+  logic [SUM_W-1:0] lk_stored_max;
+  logic lk_fwd;
   logic bad_symbol;
   logic bad_child;
 
-  // Per branch: is it a CHILD that breaks the tree rules, and the heaviest path below it (0 for
-  // LEAF, NONE and branches a sync node does not use).
+  // Per branch: is it a CHILD that breaks the tree rules, and the stored heaviest path below it
+  // (0 for LEAF, NONE, branches a sync node does not use, and the child now in the sum stage,
+  // which is flagged in lk_fwd instead).
   always_comb begin
     logic [VAL_W-1:0] child;
     logic branch_checked;
@@ -167,6 +169,7 @@ module validator
     logic child_in_sum;
 
     bad_child = 1'b0;
+    lk_fwd = 1'b0;
     lk_branch = '0;
     for (int br = 0; br < NRESP; br++) begin
       child = lk_value[br];
@@ -182,12 +185,28 @@ module validator
         if (!child_ok) begin
           bad_child = 1'b1;
         end else if (child_in_sum) begin
-          lk_branch[br] = node_path_weight;
+          lk_fwd = 1'b1;
         end else begin
           lk_branch[br] = path_weight[child[NODE_W-1:0]];
         end
       end
     end
+  end
+
+  // Heaviest stored branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels
+  // deep rather than a chain of 2^Y_W.
+  always_comb begin
+    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+
+    max_tree = lk_branch;
+    for (int span = 1; span < NRESP; span = span * 2) begin
+      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
+        if (max_tree[low+span] > max_tree[low]) begin
+          max_tree[low] = max_tree[low+span];
+        end
+      end
+    end
+    lk_stored_max = max_tree[0];
   end
 
   assign bad_symbol = (lk_weight == '0);
@@ -237,6 +256,7 @@ module validator
       sum_valid <= 1'b0;
       sum_node <= LAST_NODE;
       sum_used <= 1'b0;
+      bud_valid <= 1'b0;
       seen_used <= '0;
       result_pass <= 1'b0;
       result_reason <= VF_NONE;
@@ -283,6 +303,8 @@ module validator
           sum_valid <= lk_valid;
           sum_node  <= lk_node;
           sum_used  <= lk_used;
+          // Sum: the root's heaviest path goes on to the budget stage.
+          bud_valid <= root_summed;
           if (node_fault) begin
             state <= S_DONE;
             result_reason <= fault_reason;
@@ -290,10 +312,10 @@ module validator
           end else if (root_missing) begin
             state <= S_DONE;
             result_reason <= VF_NO_ROOT;
-          end else if (root_summed) begin
-            // Sum: the root's heaviest path, the last step of a pass without a fault.
+          end else if (bud_valid) begin
+            // Budget: the last step of a pass without a fault.
             state <= S_DONE;
-            result_weight <= node_path_weight;
+            result_weight <= bud_weight;
             if (over_budget) begin
               result_reason <= VF_OVER_BUDGET;
             end else begin
@@ -306,22 +328,28 @@ module validator
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
           sum_valid <= 1'b0;
+          bud_valid <= 1'b0;
         end
         default: begin
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
           sum_valid <= 1'b0;
+          bud_valid <= 1'b0;
         end
       endcase
     end
   end
 
-  // Data registers of the sum stage and the stored path weights, written only for used nodes
-  // whose checks passed.
+  // Data registers of the sum and budget stages and the stored path weights, written only for
+  // used nodes whose checks passed. last_sum is read only through sum_fwd, which is set only for
+  // the used node summed in the cycle before.
   always_ff @(posedge clk) begin
     sum_weight <= lk_weight;
-    sum_branch <= lk_branch;
+    sum_stored_max <= lk_stored_max;
+    sum_fwd <= lk_fwd;
+    last_sum <= node_path_weight;
+    bud_weight <= node_path_weight;
     if ((state == S_SCAN) && sum_valid && sum_used) begin
       path_weight[sum_node] <= node_path_weight;
     end
