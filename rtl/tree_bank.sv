@@ -1,7 +1,7 @@
 // tree_bank: the two flop banks (A and B) holding experiment trees, and the active-bank pointer.
-// One write port into the shadow bank, combinational read ports for the walker and the validator
-// with the stored parity bits, and the swap that makes the shadow bank active between experiments
-// (doc/spec.rst, "Storage" and "Units", tree_bank).
+// One write port into the shadow bank, combinational read ports for the walker (main port and its
+// candidate header ports) and the validator with the stored parity bits, and the swap that makes
+// the shadow bank active between experiments (doc/spec.rst, "Storage" and "Units", tree_bank).
 module tree_bank
   import twig_seq_pkg::*;
 #(
@@ -176,6 +176,27 @@ module tree_bank
   assign walk.rd_weight_par = sym_weight_par[walk.rd_bank];
   assign walk.rd_yalpha = yalpha[walk.rd_bank];
   assign walk.rd_yalpha_par = yalpha_par[walk.rd_bank];
+
+  // Candidate header ports (the walker's successor prefetch): port y returns the header of the
+  // node cand_node[y] names, on the walker's bank. When NODES is not a power of two a name can lie
+  // beyond the table (a CHILD value the walker's own range check rejects); such a port returns
+  // an all-zero header rather than an out-of-range select.
+  for (genvar resp = 0; resp < NRESP; resp++) begin : g_cand_port
+    if (NODES == 2 ** NODE_W) begin : g_full_table
+      assign walk.cand_used[resp] = node_used[walk.rd_bank][walk.cand_node[resp]];
+      assign walk.cand_sync[resp] = node_sync[walk.rd_bank][walk.cand_node[resp]];
+      assign walk.cand_sym[resp] = node_sym[walk.rd_bank][walk.cand_node[resp]];
+      assign walk.cand_hdr_par[resp] = node_hdr_par[walk.rd_bank][walk.cand_node[resp]];
+    end else begin : g_part_table
+      localparam logic [NODE_W-1:0] LAST_NODE = NODE_W'(NODES - 1);
+      logic in_table;
+      assign in_table = (walk.cand_node[resp] <= LAST_NODE);
+      assign walk.cand_used[resp] = in_table && node_used[walk.rd_bank][walk.cand_node[resp]];
+      assign walk.cand_sync[resp] = in_table && node_sync[walk.rd_bank][walk.cand_node[resp]];
+      assign walk.cand_sym[resp] = in_table ? node_sym[walk.rd_bank][walk.cand_node[resp]] : '0;
+      assign walk.cand_hdr_par[resp] = in_table && node_hdr_par[walk.rd_bank][walk.cand_node[resp]];
+    end
+  end
 
   assign val.rd_used = node_used[val.rd_bank][val.rd_node];
   assign val.rd_sync = node_sync[val.rd_bank][val.rd_node];

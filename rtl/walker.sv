@@ -1,7 +1,7 @@
-// walker: runs the experiments of a RUN on the active tree bank, one at a time. It applies each
-// node's symbol on x, follows the branch the response on y selects, checks the parity of every
-// stored bit it uses, and ends every experiment in exactly one verdict word, or for a quiet RUN
-// sends only the non-OK verdicts and a SUMMARY (doc/spec.rst, "walker", "Timeout", "Timing").
+// walker: runs the experiments of a RUN on the active tree bank, one at a time. In a node's first
+// cycle it prefetches the node's successors into candidate registers, so the response only selects
+// one; it checks the parity of every stored bit it uses, ends every experiment in one verdict, and
+// for quiet and periodic RUNs sends only non-OK verdicts and a SUMMARY (doc/spec.rst, "walker").
 module walker
   import twig_seq_pkg::*;
 #(
@@ -25,12 +25,16 @@ module walker
     output logic fail,
     ctl_walk_if.walker ctl,
     walk_bank_if.walker bank,
-    word_stream_if.src verdict
+    word_stream_if.src verdict,
+    walk_per_if.walker per,
+    walk_trace_if.walker trace,
+    irq_evt_if.walker evt
 );
 
   localparam int NODE_W = $clog2(NODES);
   localparam int VAL_W = (NODE_W > LABEL_W) ? NODE_W : LABEL_W;
   localparam int NRESP = 2 ** Y_W;
+  localparam int NSYM = 2 ** X_W;
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
   localparam int STEP_W = $clog2(NODES + 1);
   localparam int TIMER_W = $clog2(TIMEOUT_CYC + 1);
@@ -43,7 +47,7 @@ module walker
 
   typedef enum logic [2:0] {
     S_IDLE,     // between experiments, at the root
-    S_WAIT_X,   // x presented; the first cycle at a node also checks its parity
+    S_WAIT_X,   // x presented; the first cycle at a node (t = 1) is its entry cycle
     S_WAIT_Y,   // x taken, waiting for the response
     S_CHECK,    // parity check of a node decided on but not entered
     S_VERDICT,  // verdict offered to res_tx
@@ -51,13 +55,13 @@ module walker
     S_SUMMARY   // SUMMARY of a quiet RUN offered to res_tx
   } walk_state_t;
 
-  // ---------------------------------------------------------------- registers
+  // ---------------------------------------------------------------- experiment registers
   walk_state_t state;
   walk_state_t state_next;
   logic exp_bank;  // bank latched at experiment start
   logic exp_bank_next;
   // Budget taken at experiment start less the weights applied so far. Keeping the difference
-  // rather than the budget leaves only a compare, no adder, in the response-accept cycle.
+  // rather than the budget leaves only compares against registers in the entry cycle.
   logic [SUM_W-1:0] headroom;
   logic [SUM_W-1:0] headroom_next;
   // The node entered, or in CHECK the node decided on (whose header is under check).
@@ -69,25 +73,16 @@ module walker
   logic [STEP_W-1:0] steps_next;
   logic [TIMER_W-1:0] timer;  // cycle of the current step, 1 in the first cycle x is valid
   logic [TIMER_W-1:0] timer_next;
-  // Copy of the current node's branch table: in the cycle a response is accepted the single read
-  // port already addresses the child, so the current node's branches must come from flops.
-  logic node_sync;
-  logic node_sync_next;
-  logic [NRESP-1:0][1:0] node_kind;
-  logic [NRESP-1:0][1:0] node_kind_next;
-  logic [NRESP-1:0][VAL_W-1:0] node_value;
-  logic [NRESP-1:0][VAL_W-1:0] node_value_next;
-  logic [NRESP-1:0] node_br_par;
-  logic [NRESP-1:0] node_br_par_next;
-  // Header and symbol weight the read port returned in the previous cycle: the node just entered
-  // or decided on. Loaded every cycle without an enable, so the parity checks add no logic to the
-  // response-accept path; they are checked one cycle later, from these flops.
+  // Header of the current node (or in CHECK of the node decided on), from the start read for the
+  // root and from the selected candidate for a child; checked from here, never re-read.
   logic hdr_used;
+  logic hdr_used_next;
   logic hdr_sync;
+  logic hdr_sync_next;
   logic [X_W-1:0] hdr_sym;
+  logic [X_W-1:0] hdr_sym_next;
   logic hdr_par;
-  logic [W_W-1:0] hdr_weight;
-  logic hdr_weight_par;
+  logic hdr_par_next;
   logic x_valid_q;
   logic x_valid_next;
   logic [X_W-1:0] x_data_q;
@@ -99,10 +94,42 @@ module walker
   logic [2:0] end_status_next;
   logic [VAL_W-1:0] end_leaf;  // leaf label (OK) or the node where the experiment ended
   logic [VAL_W-1:0] end_leaf_next;
+
+  // ---------------------------------------------------------------- candidates and copies
+  // Payload registers without reset. A candidate is read only in the response-accept cycle of the
+  // node whose entry cycle loaded it (S_WAIT_Y always follows that entry cycle); the copies are
+  // read only in S_WAIT_X, S_WAIT_Y and S_CHECK, which every experiment reaches only through the
+  // start that loads them. Nothing reads them before they are loaded.
+  // Candidate y: branch slot y of the current node (slot 0 at a sync node), its range decision,
+  // the header of the node it names, and that node's budget decision.
+  logic [NRESP-1:0][1:0] cand_kind;
+  logic [NRESP-1:0][VAL_W-1:0] cand_value;
+  logic [NRESP-1:0] cand_br_par;
+  logic [NRESP-1:0] cand_in_range;
+  logic [NRESP-1:0] cand_used;
+  logic [NRESP-1:0] cand_sync;
+  logic [NRESP-1:0][X_W-1:0] cand_sym;
+  logic [NRESP-1:0] cand_hdr_par;
+  logic [NRESP-1:0] cand_over;
+  // Checked copies of the bank's symbol weights and output alphabet, latched at experiment start.
+  logic [NSYM-1:0][W_W-1:0] wcopy;
+  logic [NSYM-1:0] wcopy_par;
+  logic [NRESP-1:0] ycopy;
+  logic ycopy_par;
+
+  // ---------------------------------------------------------------- RUN registers
+  logic run_active;  // a RUN is in progress (also the all-zero SUMMARY of an ABORTed check)
+  logic run_active_next;
+  logic run_quiet;  // the RUN in progress is quiet (a periodic RUN always is)
+  logic run_quiet_next;
+  logic run_periodic;  // the RUN in progress belongs to a periodic check
+  logic run_periodic_next;
+  logic run_cut_q;  // the RUN lost experiments it had not started (ABORT or cancellation)
+  logic run_cut_next;
   logic [RUN_W-1:0] repeats_left;  // experiments of the RUN not yet started
   logic [RUN_W-1:0] repeats_next;
-  logic run_quiet;  // the RUN in progress is quiet
-  logic run_quiet_next;
+  logic [RUN_W-1:0] exp_index;  // index in its RUN of the experiment in progress, 1 for the first
+  logic [RUN_W-1:0] exp_index_next;
   // Quiet-RUN summary: experiments that ended in a verdict, the non-OK ones, and the first
   // non-OK verdict's status and leaf. A RUN has at most 2^RUN_W-1 experiments.
   logic [RUN_W-1:0] sum_completed;
@@ -120,154 +147,284 @@ module walker
   logic [STRAY_W-1:0] stray_count;
   logic [STRAY_W-1:0] stray_next;
 
-  // ---------------------------------------------------------------- decode
+  // ---------------------------------------------------------------- trace registers
+  logic exp_start_q;
+  logic exp_end_q;
+  logic step_valid_q;
+  logic [NODE_W-1:0] step_node_q;
+  logic [X_W-1:0] step_x_q;
+  logic [Y_W-1:0] step_y_q;
+  logic step_has_y_q;
+
+  // ---------------------------------------------------------------- RUN decode
+  logic run_begin;  // a RUN word or a period's start begins a RUN in this cycle
+  logic [RUN_W-1:0] begin_count;
+  logic begin_quiet;
+  logic begin_periodic;
+  logic run_in_progress;
+  logic eff_quiet;
+  logic eff_periodic;
   logic [RUN_W-1:0] repeats_avail;
   logic run_over;
+  logic cancel_now;
+  logic failed_now;
+  logic last_now;
+  logic want_summary;
   logic start;
-  logic x_taken;
-  logic resp_accept;
-  logic timer_expired;
-  logic [Y_W-1:0] branch_sel;
-  logic [1:0] sel_kind;
-  logic [VAL_W-1:0] sel_value;
-  logic [NODE_W-1:0] child_node;
-  logic child_valid;
-  logic [W_W-1:0] entry_weight;
-  logic [W_W-1:0] x_weight;
-  logic root_over_budget;
-  logic child_over_budget;
-  logic entry_check;
-  logic hdr_fault;
-  logic weight_fault;
-  logic entry_fault;
-  logic check_fault;
-  logic parity_error;  // BANK_ERROR is decided in this cycle
-  logic enter_node;  // the node the read port addresses becomes the current one
-  logic verdict_made;  // an experiment ends in a verdict at this edge
-  logic [2:0] verdict_status;
-  logic [VAL_W-1:0] verdict_leaf;
-  logic at_boundary;  // no experiment is in progress and no word is held after this edge
+  logic boundary;  // an experiment boundary: the next experiment could start, or the RUN end
+  logic run_stops;  // the RUN has nothing more to start: it ends now or sends its SUMMARY next
+  logic zero_summary;  // ABORT of a periodic check between its RUNs
+  logic summary_taken;
+  logic run_end;
+  logic abort_cut;
 
-  // A run_start strobe loads the RUN count (its first experiment included); ABORT drops every
-  // experiment not yet started, also one that would have started in this very cycle. cmd_rx
-  // issues one command per cycle, so the two strobes never coincide; run_start is given priority.
+  // A RUN begins on a RUN word (run_start) or on a period's start; cmd_rx sends run_start only
+  // while busy is low and period_tmr sends start only while run_idle is high, so both find the
+  // walker idle with no RUN in progress, and they never coincide with each other or with ABORT.
+  assign run_begin = ctl.run_start || per.start;
+  assign begin_count = per.start ? per.count : ctl.run_count;
+  assign begin_quiet = per.start || ctl.run_periodic || ctl.run_quiet;
+  assign begin_periodic = per.start || ctl.run_periodic;
+  assign run_in_progress = run_active || run_begin;
+  assign eff_quiet = run_begin ? begin_quiet : run_quiet;
+  assign eff_periodic = run_begin ? begin_periodic : run_periodic;
+
+  // ABORT drops every experiment not yet started, also one that would have started in this
+  // very cycle.
   always_comb begin
     repeats_avail = repeats_left;
     if (ctl.run_abort) begin
       repeats_avail = '0;
     end
-    if (ctl.run_start) begin
-      repeats_avail = ctl.run_count;
+    if (run_begin) begin
+      repeats_avail = begin_count;
     end
   end
 
-  // At an experiment boundary the RUN ends when nothing is left to start or when the active bank
-  // is no longer validated (a parity error, or a failed re-check): its repeats are cancelled.
+  // At a boundary the RUN ends when nothing is left to start or when the active bank is no
+  // longer validated (a parity error, or a failed re-check): its repeats are cancelled.
   assign run_over = (repeats_avail == '0) || !bank.active_validated;
+  assign cancel_now = (repeats_avail != '0) && !bank.active_validated;
+  assign failed_now = !run_begin && (sum_non_ok != '0);
+  // The last RUN of a periodic check: the check is no longer active, ABORT comes as it ends, or
+  // the bank lost its validation. A periodic RUN sends its SUMMARY only if it failed or is the
+  // last; any other quiet RUN always does.
+  assign last_now = !per.active || ctl.run_abort || cancel_now;
+  assign want_summary = eff_quiet && (!eff_periodic || failed_now || last_now);
 
   // A pending swap is taken before the next experiment: never start while it waits, so the
   // pointer flip and the latch of the pointer cannot fall in the same cycle.
   assign start = (state == S_IDLE) && (repeats_avail != '0) && bank.active_validated &&
       !bank.swap_pending;
+
+  always_comb begin
+    unique case (state)
+      S_IDLE: boundary = run_in_progress && !start;
+      S_VERDICT: boundary = verdict.ready;
+      S_SKIP: boundary = 1'b1;
+      default: boundary = 1'b0;
+    endcase
+  end
+
+  assign run_stops = boundary && run_over;
+  assign zero_summary = (state == S_IDLE) && !run_in_progress && ctl.run_abort && per.active;
+  assign summary_taken = (state == S_SUMMARY) && verdict.ready;
+  assign run_end = (run_stops && !want_summary) || summary_taken;
+  assign abort_cut = ctl.run_abort && run_active && (repeats_left != '0);
+
+  // ---------------------------------------------------------------- step decode
+  logic x_taken;
+  logic resp_accept;
+  logic timer_expired;
+  logic entry_cycle;
+  logic [W_W-1:0] x_weight;
+  logic [SUM_W-1:0] headroom_after_x;
+  logic [NSYM-1:0] sym_over;
+  logic root_over_budget;
+
   assign x_taken = x_valid_q && x_ready;
   // Entering S_WAIT_Y only after x was taken makes the earliest response the next cycle's.
   assign resp_accept = (state == S_WAIT_Y) && y_valid && y_ready_q;
   assign timer_expired = (timer == TIMER_LAST);
+  assign entry_cycle = (state == S_WAIT_X) && (timer == TIMER_FIRST);
 
-  // Branch selection from the flopped branch table; a sync node uses branch 0 for every response.
-  assign branch_sel = node_sync ? '0 : y_data;
-  assign sel_kind = node_kind[branch_sel];
-  assign sel_value = node_value[branch_sel];
-  assign child_node = sel_value[NODE_W-1:0];
+  // Weight of the symbol on x, from the copy: added to the sum when the target takes it.
+  assign x_weight = wcopy[x_data_q];
+  // A node is entered only within budget, so this cannot wrap unless a copy was upset, which
+  // the copy check turns into BANK_ERROR in the same cycle.
+  assign headroom_after_x = headroom - SUM_W'(x_weight);
 
-  // The read port serves the root in IDLE (on the active pointer, as the experiment latches it in
-  // that cycle), the child the response selects while waiting for it, the current node otherwise.
+  // Budget decision of every symbol as a child's, from registers only and in parallel with the
+  // entry cycle's bank reads: sum + w(x) + w(s) > budget, written as w(s) > headroom - w(x). The
+  // candidate ports then only select one bit per candidate by the child's symbol.
   always_comb begin
-    bank.rd_bank = exp_bank;
-    bank.rd_node = cur_node;
-    unique case (state)
-      S_IDLE: begin
-        bank.rd_bank = bank.active_bank;
-        bank.rd_node = '0;
-      end
-      S_WAIT_Y: begin
-        bank.rd_node = child_node;
-      end
-      default: begin
-      end
-    endcase
+    for (int sym = 0; sym < NSYM; sym++) begin
+      sym_over[sym] = SUM_W'(wcopy[sym]) > headroom_after_x;
+    end
   end
 
-  // The walker does not rely on VALIDATE for its own safety. A CHILD that names a node out of
-  // range or not above the current one (a back arc) is treated as a NONE branch, and so is an
-  // unused child (after its check): NO_MATCH at the current node. Indices therefore strictly
-  // increase along every path, so an experiment ends within NODES steps and the step count
-  // cannot overflow.
-  assign child_valid = ({1'b0, sel_value} < NODES_LIMIT) && (child_node > cur_node);
+  // The root's check in the start cycle reads the bank directly: the copies are latched from
+  // the same read at that edge, and checked from the experiment's first cycle on.
+  assign root_over_budget = SUM_W'(bank.rd_weight[bank.rd_sym]) > ctl.budget;
 
-  // entry_weight: the symbol of the node being read (root or child), for the budget check
-  // before its x is presented. x_weight: the symbol on x, added when the target takes it.
-  assign entry_weight = bank.rd_weight[bank.rd_sym];
-  assign x_weight = bank.rd_weight[x_data_q];
-  // sum + w > budget, written as w > budget - sum; a weight always fits in SUM_W bits.
-  assign root_over_budget = SUM_W'(entry_weight) > ctl.budget;
-  assign child_over_budget = SUM_W'(entry_weight) > headroom;
+  // ---------------------------------------------------------------- main read port
+  // Node 0 of the active pointer in IDLE (the experiment latches that pointer in its start
+  // cycle), the current node of the latched bank otherwise; never an address from y_data.
+  assign bank.rd_bank = (state == S_IDLE) ? bank.active_bank : exp_bank;
+  assign bank.rd_node = (state == S_IDLE) ? '0 : cur_node;
+
+  // ---------------------------------------------------------------- successor prefetch
+  // In the entry cycle slot y of the current node (slot 0 for every y at a sync node, so the
+  // response-accept select needs no sync mux) names the node candidate port y reads.
+  logic [NRESP-1:0][1:0] slot_kind;
+  logic [NRESP-1:0][VAL_W-1:0] slot_value;
+  logic [NRESP-1:0] slot_par;
+  logic [NRESP-1:0] slot_in_range;
+  logic [NRESP-1:0] slot_over;
+
+  always_comb begin
+    for (int resp = 0; resp < NRESP; resp++) begin
+      if (hdr_sync) begin
+        slot_kind[resp]  = bank.rd_kind[0];
+        slot_value[resp] = bank.rd_value[0];
+        slot_par[resp]   = bank.rd_br_par[0];
+      end else begin
+        slot_kind[resp]  = bank.rd_kind[resp];
+        slot_value[resp] = bank.rd_value[resp];
+        slot_par[resp]   = bank.rd_br_par[resp];
+      end
+      bank.cand_node[resp] = slot_value[resp][NODE_W-1:0];
+      // The walker does not rely on VALIDATE for its own safety: a CHILD naming a node out of
+      // range or not above the current one (a back arc) ends in NO_MATCH, so node indices rise
+      // along every path and an experiment applies at most NODES symbols.
+      slot_in_range[resp] = ({1'b0, slot_value[resp]} < NODES_LIMIT) &&
+          (slot_value[resp][NODE_W-1:0] > cur_node);
+      slot_over[resp] = sym_over[bank.cand_sym[resp]];
+    end
+  end
+
+  // Loaded only in the entry cycle and held until the response, so an upset that lands in the
+  // bank after this read does not reach this experiment.
+  always_ff @(posedge clk) begin
+    if (entry_cycle) begin
+      cand_kind <= slot_kind;
+      cand_value <= slot_value;
+      cand_br_par <= slot_par;
+      cand_in_range <= slot_in_range;
+      cand_used <= bank.cand_used;
+      cand_sync <= bank.cand_sync;
+      cand_sym <= bank.cand_sym;
+      cand_hdr_par <= bank.cand_hdr_par;
+      cand_over <= slot_over;
+    end
+    if (start) begin
+      wcopy <= bank.rd_weight;
+      wcopy_par <= bank.rd_weight_par;
+      ycopy <= bank.rd_yalpha;
+      ycopy_par <= bank.rd_yalpha_par;
+    end
+  end
+
+  // ---------------------------------------------------------------- response select
+  // The response-accept cycle: y_data, the alphabet copy's bit, one 2^Y_W-to-1 select of
+  // registered candidates, the state decision. Each candidate's slot parity is computed from its
+  // registers beside the select, not after it.
+  logic [NRESP-1:0] cand_slot_fault;
+  logic sel_legal;
+  logic [1:0] sel_kind;
+  logic [VAL_W-1:0] sel_value;
+  logic [NODE_W-1:0] sel_child;
+  logic sel_in_range;
+  logic sel_used;
+  logic sel_sync;
+  logic [X_W-1:0] sel_sym;
+  logic sel_hdr_par;
+  logic sel_over;
+  logic sel_slot_fault;
+
+  always_comb begin
+    for (int resp = 0; resp < NRESP; resp++) begin
+      cand_slot_fault[resp] = ^{cand_kind[resp], cand_value[resp], cand_br_par[resp]};
+    end
+  end
+
+  assign sel_legal = ycopy[y_data];
+  assign sel_kind = cand_kind[y_data];
+  assign sel_value = cand_value[y_data];
+  assign sel_child = sel_value[NODE_W-1:0];
+  assign sel_in_range = cand_in_range[y_data];
+  assign sel_used = cand_used[y_data];
+  assign sel_sync = cand_sync[y_data];
+  assign sel_sym = cand_sym[y_data];
+  assign sel_hdr_par = cand_hdr_par[y_data];
+  assign sel_over = cand_over[y_data];
+  assign sel_slot_fault = cand_slot_fault[y_data];
 
   // ---------------------------------------------------------------- parity checks
-  // The first cycle at an entered node is the only one with timer = 1 in S_WAIT_X. Its header
-  // (as read at entry), every slot of the flopped branch table, the weight of the symbol on x
-  // and the output alphabet are checked there, all from registers, never in the cycle a
-  // response is accepted. A node decided on but not entered gets its header, and for BUDGET the
-  // weight compared, checked in S_CHECK from the same header flops.
-  assign entry_check = (state == S_WAIT_X) && (timer == TIMER_FIRST);
-  assign hdr_fault = ^{hdr_used, hdr_sync, hdr_sym, hdr_par};
-  assign weight_fault = ^{hdr_weight, hdr_weight_par};
+  // Copies: every weight and the alphabet, in every cycle of the experiment. Header: from the
+  // header registers, in the entry cycle and in CHECK. Branch slots: as the main port returns
+  // them, in the entry cycle (every slot, also at a sync node: WR_NODE wrote them all).
+  logic copy_fault;
+  logic hdr_fault;
+  logic slots_fault;
+  logic parity_error;  // BANK_ERROR is decided in this cycle
 
   always_comb begin
-    entry_fault = hdr_fault;
-    for (int resp = 0; resp < NRESP; resp++) begin
-      entry_fault = entry_fault || ^{node_kind[resp], node_value[resp], node_br_par[resp]};
+    copy_fault = ^{ycopy, ycopy_par};
+    for (int sym = 0; sym < NSYM; sym++) begin
+      copy_fault = copy_fault || ^{wcopy[sym], wcopy_par[sym]};
     end
-    entry_fault = entry_fault || ^{x_weight, bank.rd_weight_par[x_data_q]};
-    entry_fault = entry_fault || ^{bank.rd_yalpha, bank.rd_yalpha_par};
+    slots_fault = 1'b0;
+    for (int resp = 0; resp < NRESP; resp++) begin
+      slots_fault = slots_fault || ^{bank.rd_kind[resp], bank.rd_value[resp], bank.rd_br_par[resp]};
+    end
   end
 
-  assign check_fault  = hdr_fault || ((end_status == ST_BUDGET) && weight_fault);
-  assign parity_error = (entry_check && entry_fault) || ((state == S_CHECK) && check_fault);
+  assign hdr_fault = ^{hdr_used, hdr_sync, hdr_sym, hdr_par};
 
   // ---------------------------------------------------------------- verdict decode
-  // Which verdict, if any, is made at this edge. It never depends on the child's bank read (a
-  // child decided on but not entered goes to S_CHECK first), so fail and the summary counts it
-  // feeds stay off the response-accept path.
+  logic verdict_made;  // an experiment ends in a verdict at this edge
+  logic [2:0] verdict_status;
+  logic [VAL_W-1:0] verdict_leaf;
+
   always_comb begin
     verdict_made   = 1'b0;
     verdict_status = end_status;
     verdict_leaf   = end_leaf;
+    parity_error   = 1'b0;
     unique case (state)
       S_WAIT_X: begin
-        if (parity_error) begin
+        verdict_leaf = VAL_W'(cur_node);
+        if (copy_fault || (entry_cycle && (hdr_fault || slots_fault))) begin
           verdict_made   = 1'b1;
           verdict_status = ST_BANK_ERROR;
-          verdict_leaf   = VAL_W'(cur_node);
+          parity_error   = 1'b1;
         end else if (timer_expired) begin
           verdict_made   = 1'b1;
           verdict_status = ST_TIMEOUT;
-          verdict_leaf   = VAL_W'(cur_node);
         end
       end
       S_WAIT_Y: begin
         verdict_leaf = VAL_W'(cur_node);
-        if (resp_accept) begin
-          // The alphabet first (also at a sync node), then the branch. A CHILD out of range or
-          // not above the current node is a NONE branch.
-          if (!bank.rd_yalpha[y_data]) begin
+        if (copy_fault) begin
+          verdict_made   = 1'b1;
+          verdict_status = ST_BANK_ERROR;
+          parity_error   = 1'b1;
+        end else if (resp_accept) begin
+          // The alphabet first (also at a sync node), then the selected slot's parity, then the
+          // branch. A CHILD out of range or not above the current node is a NONE branch.
+          if (!sel_legal) begin
             verdict_made   = 1'b1;
             verdict_status = ST_ILLEGAL_Y;
+          end else if (sel_slot_fault) begin
+            verdict_made   = 1'b1;
+            verdict_status = ST_BANK_ERROR;
+            parity_error   = 1'b1;
           end else if (sel_kind == KIND_LEAF) begin
             verdict_made   = 1'b1;
             verdict_status = ST_OK;
             verdict_leaf   = VAL_W'(sel_value[LABEL_W-1:0]);
-          end else if ((sel_kind != KIND_CHILD) || !child_valid) begin
+          end else if ((sel_kind != KIND_CHILD) || !sel_in_range) begin
             verdict_made   = 1'b1;
             verdict_status = ST_NO_MATCH;
           end
@@ -277,11 +434,12 @@ module walker
         end
       end
       S_CHECK: begin
-        // The decided verdict (NO_MATCH or BUDGET) stands unless the node fails its check.
+        // The decided verdict (NO_MATCH or BUDGET) stands unless the node or a copy fails.
         verdict_made = 1'b1;
-        if (parity_error) begin
+        if (copy_fault || hdr_fault) begin
           verdict_status = ST_BANK_ERROR;
           verdict_leaf   = VAL_W'(cur_node);
+          parity_error   = 1'b1;
         end
       end
       default: begin
@@ -298,23 +456,17 @@ module walker
     weight_sum_next = weight_sum;
     steps_next = steps;
     timer_next = timer;
-    node_sync_next = node_sync;
-    node_kind_next = node_kind;
-    node_value_next = node_value;
-    node_br_par_next = node_br_par;
+    hdr_used_next = hdr_used;
+    hdr_sync_next = hdr_sync;
+    hdr_sym_next = hdr_sym;
+    hdr_par_next = hdr_par;
     x_valid_next = x_valid_q;
     x_data_next = x_data_q;
     end_status_next = end_status;
     end_leaf_next = end_leaf;
-    run_quiet_next = run_quiet;
-    enter_node = 1'b0;
-    at_boundary = 1'b0;
 
     unique case (state)
       S_IDLE: begin
-        if (ctl.run_start) begin
-          run_quiet_next = ctl.run_quiet;
-        end
         if (start) begin
           exp_bank_next = bank.active_bank;
           headroom_next = ctl.budget;
@@ -322,7 +474,11 @@ module walker
           weight_sum_next = '0;
           steps_next = '0;
           end_leaf_next = '0;
-          // A validated bank always has its root; an unused one ends in NO_MATCH after its check.
+          hdr_used_next = bank.rd_used;
+          hdr_sync_next = bank.rd_sync;
+          hdr_sym_next = bank.rd_sym;
+          hdr_par_next = bank.rd_hdr_par;
+          // A validated bank always has its root; an unused one ends in NO_MATCH after CHECK.
           if (!bank.rd_used) begin
             end_status_next = ST_NO_MATCH;
             state_next = S_CHECK;
@@ -330,25 +486,23 @@ module walker
             end_status_next = ST_BUDGET;
             state_next = S_CHECK;
           end else begin
-            enter_node = 1'b1;
+            x_data_next  = bank.rd_sym;
+            x_valid_next = 1'b1;
+            timer_next   = TIMER_FIRST;
+            state_next   = S_WAIT_X;
           end
-        end else begin
-          // ABORT or a lost validation at the boundary ends the RUN; a quiet one sends its
-          // SUMMARY. busy tells whether a RUN is in progress (it rises after run_start).
-          at_boundary = 1'b1;
-          if ((busy_q || ctl.run_start) && run_over && run_quiet_next) begin
-            state_next = S_SUMMARY;
-          end
+        end else if ((run_stops && want_summary) || zero_summary) begin
+          state_next = S_SUMMARY;
         end
       end
 
       S_WAIT_X: begin
-        // A symbol taken in the last cycle, or in the cycle its node fails the parity check,
+        // A symbol taken in the last cycle, or in the cycle a parity error ends the experiment,
         // still counts, but its response is stray. Withdrawing an untaken x is the one drop the
         // x stream allows.
         if (x_taken) begin
           weight_sum_next = weight_sum + SUM_W'(x_weight);
-          headroom_next = headroom - SUM_W'(x_weight);
+          headroom_next = headroom_after_x;
           steps_next = steps + STEP_W'(1);
         end
         if (verdict_made) begin
@@ -365,20 +519,26 @@ module walker
       S_WAIT_Y: begin
         if (!verdict_made) begin
           if (resp_accept) begin
-            // A CHILD in range and above the current node. An unused child or one over budget
-            // ends the walk there, after S_CHECK has checked its header (and the weight
-            // compared); cur_node names the child then.
-            cur_node_next = child_node;
-            if (!bank.rd_used) begin
+            // A CHILD in range and above the current node: enter it, or for an unused child or
+            // one over budget check its header in S_CHECK first (cur_node names the child then).
+            cur_node_next = sel_child;
+            hdr_used_next = sel_used;
+            hdr_sync_next = sel_sync;
+            hdr_sym_next  = sel_sym;
+            hdr_par_next  = sel_hdr_par;
+            if (!sel_used) begin
               end_status_next = ST_NO_MATCH;
               end_leaf_next = VAL_W'(cur_node);
               state_next = S_CHECK;
-            end else if (child_over_budget) begin
+            end else if (sel_over) begin
               end_status_next = ST_BUDGET;
-              end_leaf_next = VAL_W'(child_node);
+              end_leaf_next = VAL_W'(sel_child);
               state_next = S_CHECK;
             end else begin
-              enter_node = 1'b1;
+              x_data_next  = sel_sym;
+              x_valid_next = 1'b1;
+              timer_next   = TIMER_FIRST;
+              state_next   = S_WAIT_X;
             end
           end else begin
             timer_next = timer + TIMER_FIRST;
@@ -386,16 +546,18 @@ module walker
         end
       end
 
+      S_CHECK: begin
+        // Always ends in its verdict, set below.
+      end
+
       S_VERDICT: begin
         if (verdict.ready) begin
-          at_boundary = 1'b1;
-          state_next  = (run_quiet && run_over) ? S_SUMMARY : S_IDLE;
+          state_next = (run_stops && want_summary) ? S_SUMMARY : S_IDLE;
         end
       end
 
       S_SKIP: begin
-        at_boundary = 1'b1;
-        state_next  = (run_quiet && run_over) ? S_SUMMARY : S_IDLE;
+        state_next = (run_stops && want_summary) ? S_SUMMARY : S_IDLE;
       end
 
       S_SUMMARY: begin
@@ -404,38 +566,21 @@ module walker
         end
       end
 
-      S_CHECK: begin
-        // Always ends in its verdict, set below.
-      end
-
       default: begin
         state_next = S_IDLE;
       end
     endcase
 
-    // A quiet RUN does not offer an OK verdict: the cycle it would take is skipped, or after
-    // the last experiment holds the SUMMARY instead.
+    // A quiet RUN does not offer an OK verdict: the cycle it would take is skipped, or, when it
+    // ends the RUN with a SUMMARY to send, the SUMMARY is offered in its place.
     if (verdict_made) begin
       end_status_next = verdict_status;
       end_leaf_next   = verdict_leaf;
       if (run_quiet && (verdict_status == ST_OK)) begin
-        state_next = (repeats_avail == '0) ? S_SUMMARY : S_SKIP;
+        state_next = ((repeats_avail == '0) && want_summary) ? S_SUMMARY : S_SKIP;
       end else begin
         state_next = S_VERDICT;
       end
-    end
-
-    // Entering a node (the root from IDLE, a child on its response): the read port addresses
-    // that node in this cycle, so its branch table is copied and its x is valid next cycle.
-    if (enter_node) begin
-      node_sync_next = bank.rd_sync;
-      node_kind_next = bank.rd_kind;
-      node_value_next = bank.rd_value;
-      node_br_par_next = bank.rd_br_par;
-      x_data_next = bank.rd_sym;
-      x_valid_next = 1'b1;
-      timer_next = TIMER_FIRST;
-      state_next = S_WAIT_X;
     end
   end
 
@@ -444,14 +589,42 @@ module walker
     repeats_next = repeats_avail;
     if (start) begin
       repeats_next = repeats_avail - RUN_W'(1);
-    end else if (at_boundary && run_over) begin
+    end else if (run_stops) begin
       repeats_next = '0;
     end
   end
 
+  always_comb begin
+    run_quiet_next = run_quiet;
+    run_periodic_next = run_periodic;
+    run_cut_next = run_cut_q;
+    exp_index_next = exp_index;
+    if (run_begin) begin
+      run_quiet_next = begin_quiet;
+      run_periodic_next = begin_periodic;
+      run_cut_next = 1'b0;
+      exp_index_next = '0;
+    end
+    if (abort_cut || (boundary && cancel_now) || zero_summary) begin
+      run_cut_next = 1'b1;
+    end
+    if (start) begin
+      exp_index_next = (run_begin ? '0 : exp_index) + RUN_W'(1);
+    end
+  end
+
+  // The all-zero SUMMARY of an ABORTed check counts as a RUN in progress until it is taken, so
+  // run_idle stays low and busy high while it is held.
+  always_comb begin
+    run_active_next = run_active || run_begin || zero_summary;
+    if (run_end) begin
+      run_active_next = 1'b0;
+    end
+  end
+
   // busy covers the whole RUN, including the IDLE cycles between its experiments, up to the
-  // RUN's last word taken.
-  assign busy_next = (state_next != S_IDLE) || (repeats_next != '0);
+  // RUN's last word taken, and every cycle the periodic check is active.
+  assign busy_next = run_active_next || per.active;
 
   // Set at the edge a non-OK verdict is made, shown or not; a clear at the same edge loses.
   assign fail_next = (fail_q && !ctl.fail_clr) || (verdict_made && (verdict_status != ST_OK));
@@ -461,7 +634,7 @@ module walker
     sum_non_ok_next = sum_non_ok;
     sum_first_status_next = sum_first_status;
     sum_first_leaf_next = sum_first_leaf;
-    if (ctl.run_start) begin
+    if (run_begin || zero_summary) begin
       sum_completed_next = '0;
       sum_non_ok_next = '0;
       sum_first_status_next = ST_OK;
@@ -488,6 +661,14 @@ module walker
     end
   end
 
+  // ---------------------------------------------------------------- trace decode
+  // A step closes when its response is accepted, or when the experiment ends after the step's
+  // symbol was taken (in S_WAIT_Y, or in S_WAIT_X in the cycle the symbol is taken).
+  logic step_close;
+  assign step_close = ((state == S_WAIT_Y) && (resp_accept || verdict_made)) ||
+      ((state == S_WAIT_X) && verdict_made && x_taken);
+
+  // ---------------------------------------------------------------- registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
@@ -497,23 +678,21 @@ module walker
       weight_sum <= '0;
       steps <= '0;
       timer <= '0;
-      node_sync <= 1'b0;
-      node_kind <= '0;
-      node_value <= '0;
-      node_br_par <= '0;
       hdr_used <= 1'b0;
       hdr_sync <= 1'b0;
       hdr_sym <= '0;
       hdr_par <= 1'b0;
-      hdr_weight <= '0;
-      hdr_weight_par <= 1'b0;
       x_valid_q <= 1'b0;
       x_data_q <= '0;
       y_ready_q <= 1'b1;
       end_status <= ST_OK;
       end_leaf <= '0;
-      repeats_left <= '0;
+      run_active <= 1'b0;
       run_quiet <= 1'b0;
+      run_periodic <= 1'b0;
+      run_cut_q <= 1'b0;
+      repeats_left <= '0;
+      exp_index <= '0;
       sum_completed <= '0;
       sum_non_ok <= '0;
       sum_first_status <= ST_OK;
@@ -521,6 +700,13 @@ module walker
       busy_q <= 1'b0;
       fail_q <= 1'b0;
       stray_count <= '0;
+      exp_start_q <= 1'b0;
+      exp_end_q <= 1'b0;
+      step_valid_q <= 1'b0;
+      step_node_q <= '0;
+      step_x_q <= '0;
+      step_y_q <= '0;
+      step_has_y_q <= 1'b0;
     end else begin
       state <= state_next;
       exp_bank <= exp_bank_next;
@@ -529,23 +715,21 @@ module walker
       weight_sum <= weight_sum_next;
       steps <= steps_next;
       timer <= timer_next;
-      node_sync <= node_sync_next;
-      node_kind <= node_kind_next;
-      node_value <= node_value_next;
-      node_br_par <= node_br_par_next;
-      hdr_used <= bank.rd_used;
-      hdr_sync <= bank.rd_sync;
-      hdr_sym <= bank.rd_sym;
-      hdr_par <= bank.rd_hdr_par;
-      hdr_weight <= entry_weight;
-      hdr_weight_par <= bank.rd_weight_par[bank.rd_sym];
+      hdr_used <= hdr_used_next;
+      hdr_sync <= hdr_sync_next;
+      hdr_sym <= hdr_sym_next;
+      hdr_par <= hdr_par_next;
       x_valid_q <= x_valid_next;
       x_data_q <= x_data_next;
       y_ready_q <= 1'b1;
       end_status <= end_status_next;
       end_leaf <= end_leaf_next;
-      repeats_left <= repeats_next;
+      run_active <= run_active_next;
       run_quiet <= run_quiet_next;
+      run_periodic <= run_periodic_next;
+      run_cut_q <= run_cut_next;
+      repeats_left <= repeats_next;
+      exp_index <= exp_index_next;
       sum_completed <= sum_completed_next;
       sum_non_ok <= sum_non_ok_next;
       sum_first_status <= sum_first_status_next;
@@ -553,6 +737,15 @@ module walker
       busy_q <= busy_next;
       fail_q <= fail_next;
       stray_count <= stray_next;
+      exp_start_q <= start;
+      exp_end_q <= verdict_made;
+      step_valid_q <= step_close;
+      if (step_close) begin
+        step_node_q  <= cur_node;
+        step_x_q     <= x_data_q;
+        step_y_q     <= resp_accept ? y_data : '0;
+        step_has_y_q <= resp_accept;
+      end
     end
   end
 
@@ -580,7 +773,7 @@ module walker
 
   // Low in the cycle an experiment starts, so a swap can only be taken with no start under way.
   assign bank.walker_idle = (state == S_IDLE) && !start;
-  // The bank's flag is cleared at the edge the BANK_ERROR verdict is registered.
+  // The bank's flag is cleared at the edge the BANK_ERROR verdict is made.
   assign bank.bank_err = parity_error;
 
   assign ctl.busy = busy_q;
@@ -596,5 +789,28 @@ module walker
       default: ctl.state = WS_IDLE;
     endcase
   end
+
+  // run_idle: no RUN in progress and no word held, so a period's start would begin a RUN now.
+  assign per.run_idle = (state == S_IDLE) && !run_active;
+  assign per.run_end = run_end;
+  assign per.run_failed = failed_now;
+  assign per.run_cut = (!run_begin && run_cut_q) || abort_cut || (boundary && cancel_now);
+
+  // Trace records, all from registers: the verdict fields hold in the cycle after the verdict.
+  assign trace.exp_start = exp_start_q;
+  assign trace.step_valid = step_valid_q;
+  assign trace.step_node = step_node_q;
+  assign trace.step_x = step_x_q;
+  assign trace.step_y = step_y_q;
+  assign trace.step_has_y = step_has_y_q;
+  assign trace.exp_end = exp_end_q;
+  assign trace.end_status = end_status;
+  assign trace.end_leaf = end_leaf;
+  assign trace.end_weight_sum = weight_sum;
+  assign trace.end_steps = steps;
+  assign trace.end_index = exp_index;
+
+  // The edge fail is set at: the verdict decision, not its offer.
+  assign evt.verdict_fail = verdict_made && (verdict_status != ST_OK);
 
 endmodule
