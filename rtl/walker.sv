@@ -161,16 +161,15 @@ module walker
   logic [RUN_W-1:0] begin_count;
   logic begin_quiet;
   logic begin_periodic;
-  logic run_in_progress;
-  logic eff_quiet;
-  logic eff_periodic;
   logic [RUN_W-1:0] repeats_avail;
+  logic [RUN_W-1:0] repeats_cont;
   logic run_over;
   logic cancel_now;
   logic failed_now;
   logic last_now;
   logic want_summary;
   logic start;
+  logic start_cont;
   logic boundary;  // an experiment boundary: the next experiment could start, or the RUN end
   logic run_stops;  // the RUN has nothing more to start: it ends now or sends its SUMMARY next
   logic zero_summary;  // ABORT of a periodic check between its RUNs
@@ -185,41 +184,38 @@ module walker
   assign begin_count = per.start ? per.count : ctl.run_count;
   assign begin_quiet = per.start || ctl.run_periodic || ctl.run_quiet;
   assign begin_periodic = per.start || ctl.run_periodic;
-  assign run_in_progress = run_active || run_begin;
-  assign eff_quiet = run_begin ? begin_quiet : run_quiet;
-  assign eff_periodic = run_begin ? begin_periodic : run_periodic;
 
   // ABORT drops every experiment not yet started, also one that would have started in this
-  // very cycle.
-  always_comb begin
-    repeats_avail = repeats_left;
-    if (ctl.run_abort) begin
-      repeats_avail = '0;
-    end
-    if (run_begin) begin
-      repeats_avail = begin_count;
-    end
-  end
+  // very cycle. repeats_cont is the count of a RUN already in progress; everything that decides
+  // a RUN's end uses it, so run_end never depends on period_tmr's start (which depends on
+  // run_idle and run_end): a RUN that begins is judged at the boundaries that follow.
+  assign repeats_cont = ctl.run_abort ? '0 : repeats_left;
+  assign repeats_avail = run_begin ? begin_count : repeats_cont;
 
   // At a boundary the RUN ends when nothing is left to start or when the active bank is no
   // longer validated (a parity error, or a failed re-check): its repeats are cancelled.
-  assign run_over = (repeats_avail == '0) || !bank.active_validated;
-  assign cancel_now = (repeats_avail != '0) && !bank.active_validated;
-  assign failed_now = !run_begin && (sum_non_ok != '0);
+  assign run_over = (repeats_cont == '0) || !bank.active_validated;
+  assign cancel_now = (repeats_cont != '0) && !bank.active_validated;
+  assign failed_now = (sum_non_ok != '0);
   // The last RUN of a periodic check: the check is no longer active, ABORT comes as it ends, or
   // the bank lost its validation. A periodic RUN sends its SUMMARY only if it failed or is the
   // last; any other quiet RUN always does.
   assign last_now = !per.active || ctl.run_abort || cancel_now;
-  assign want_summary = eff_quiet && (!eff_periodic || failed_now || last_now);
+  assign want_summary = run_quiet && (!run_periodic || failed_now || last_now);
 
   // A pending swap is taken before the next experiment: never start while it waits, so the
   // pointer flip and the latch of the pointer cannot fall in the same cycle.
   assign start = (state == S_IDLE) && (repeats_avail != '0) && bank.active_validated &&
       !bank.swap_pending;
 
+  // In IDLE a boundary is a cycle of a RUN in progress that starts no experiment. A RUN begins
+  // only while none is in progress, so for a RUN in progress start equals start_cont.
+  assign start_cont = (state == S_IDLE) && (repeats_cont != '0) && bank.active_validated &&
+      !bank.swap_pending;
+
   always_comb begin
     unique case (state)
-      S_IDLE: boundary = run_in_progress && !start;
+      S_IDLE: boundary = run_active && !start_cont;
       S_VERDICT: boundary = verdict.ready;
       S_SKIP: boundary = 1'b1;
       default: boundary = 1'b0;
@@ -227,7 +223,7 @@ module walker
   end
 
   assign run_stops = boundary && run_over;
-  assign zero_summary = (state == S_IDLE) && !run_in_progress && ctl.run_abort && per.active;
+  assign zero_summary = (state == S_IDLE) && !run_active && ctl.run_abort && per.active;
   assign summary_taken = (state == S_SUMMARY) && verdict.ready;
   assign run_end = (run_stops && !want_summary) || summary_taken;
   assign abort_cut = ctl.run_abort && run_active && (repeats_left != '0);
@@ -577,7 +573,7 @@ module walker
       end_status_next = verdict_status;
       end_leaf_next   = verdict_leaf;
       if (run_quiet && (verdict_status == ST_OK)) begin
-        state_next = ((repeats_avail == '0) && want_summary) ? S_SUMMARY : S_SKIP;
+        state_next = ((repeats_cont == '0) && want_summary) ? S_SUMMARY : S_SKIP;
       end else begin
         state_next = S_VERDICT;
       end
@@ -794,7 +790,7 @@ module walker
   assign per.run_idle = (state == S_IDLE) && !run_active;
   assign per.run_end = run_end;
   assign per.run_failed = failed_now;
-  assign per.run_cut = (!run_begin && run_cut_q) || abort_cut || (boundary && cancel_now);
+  assign per.run_cut = run_cut_q || abort_cut || (boundary && cancel_now);
 
   // Trace records, all from registers: the verdict fields hold in the cycle after the verdict.
   assign trace.exp_start = exp_start_q;
