@@ -316,6 +316,7 @@ package twig_seq_pkg;
     error_word_t word;
     word = '0;
     word.rtype = RTYPE_ERROR;
+    word.zero_hi = RSUB_ERROR;
     word.reason = reason;
     word.opcode = opcode;
     word.sub = sub;
