@@ -582,9 +582,10 @@ Extended reports (cmd_rx, type 1 with ``[29:28]`` = 1, READ_EXT), by item
                                          7:0 count n of the periodic RUN
 
 TRACE_HDR, TRACE_VERDICT and TRACE_ENTRY describe the *kept* trace only (see
-"trace_buf"); ``kept`` = 0 means none is held, and then every other field is
-0 and TRACE_ENTRY's ``valid`` is 0. ``valid`` is also 0 for an index at or
-above the kept trace's length. ``seq`` counts the traces kept (modulo 4):
+"trace_buf"); ``kept`` = 0 means none is held, and then every field but
+TRACE_HDR's ``mode`` and TRACE_ENTRY's ``index`` (the index asked for) is 0,
+``valid`` included. ``valid`` is also 0 for an index at or above the kept
+trace's length, and then node, ``has_y``, y and x are 0. ``seq`` counts the traces kept (modulo 4):
 a host that reads the header and then the entries sees the same ``seq``
 in each word, or knows that a newer trace replaced the one it was reading.
 ``status``, ``leaf`` and ``weight_sum`` are the verdict fields of the traced
@@ -1105,9 +1106,10 @@ counters: periods done, periods failed, overruns.
   starts at once, like any RUN; at the end of e+1 ``active`` and
   ``per_run`` are set and the counter is loaded with P-1.
 * Period start: the cycle in which the counter is 0, every P cycles after
-  the arm strobe (start to start); the counter is reloaded with the period
-  register's value then, so a SET_PERIOD takes effect from the next period
-  start. If in that cycle the walker is ``run_idle``, no start is
+  the arm strobe (start to start); the counter is reloaded with P-1 from
+  the period register as it is in that cycle, so a SET_PERIOD takes effect
+  from the next period start (one whose strobe falls in a start cycle, from
+  the start after). If in that cycle the walker is ``run_idle``, no start is
   ``pending`` and no ABORT strobe is seen, period_tmr drives ``start``
   (with n) in that same cycle and the walker begins the RUN. Otherwise the
   start is an *overrun*: the overrun counter and irq OVERRUN count it and
@@ -1144,12 +1146,14 @@ A period in which every experiment ends OK sends no word. The walker's
 trace_buf
 ---------
 
-Two buffers of NODES entries of {node, x, y, has_y}, each with a verdict
-record {status, leaf, weight sum, steps, index}: one *records* the
-experiment in progress, the other holds the *kept* trace. An experiment
+Two buffers of NODES entries of {node, x, y, has_y}: one *records* the
+experiment in progress, the other holds the *kept* trace, with the kept
+trace's verdict record {status, leaf, weight sum, steps, index}. The
+recording buffer needs no record of its own, as ``exp_end`` brings every
+verdict field in the cycle the experiment is kept or dropped. An experiment
 never has more than NODES steps. Storage: 2 x NODES x (NODE_W + X_W + Y_W
-+ 1) + 2 x (3 + VAL_W + SUM_W + STEP_W + RUN_W) flops, 702 at the defaults
-and 972 at the wide set; no latch, no RAM.
++ 1) + (3 + VAL_W + SUM_W + STEP_W + RUN_W) flops, 671 at the defaults
+and 934 at the wide set; no latch, no RAM.
 
 * ``exp_start`` empties the recording buffer; each ``step_valid`` appends
   one entry to it (the step of an ``exp_end`` cycle first).
@@ -1187,13 +1191,15 @@ bit  source           event (one-cycle strobe)
 ===  ===============  ==============================================================
 0    VERDICT          the walker makes a non-OK verdict (the edge ``fail`` is set)
 1    BANK_ERROR       the STATUS BE bit is set: a walker BANK_ERROR or a VALIDATE
-                     PARITY or TABLE_PARITY fail
+                     PARITY or TABLE_PARITY fail (each one, also with BE already
+                     set)
 2    LIN_ALARM        ``lin_alarm`` rises (irq_ctl compares it with its value one
                      cycle earlier)
 3    PERIOD_FAIL      a period's RUN ends with a non-OK verdict
 4    OVERRUN          a period start is an overrun
 5    TRACE            trace_buf keeps a trace (FIRST_FAIL: it freezes)
-6    ERROR            cmd_rx rejects a command (the edge its error word is loaded)
+6    ERROR            cmd_rx rejects a command (the first cycle its error word is
+                     offered to res_tx, one cycle after the word is taken)
 7    VALIDATE_DONE    the validator's ``done``, pass or fail
 8    RUN_DONE         a RUN ends outside a periodic check, or a periodic check
                      ends (see "period_tmr"); ABORT included

@@ -42,8 +42,9 @@ module period_tmr
   assign per_run_failed = per_run_end && walk.run_failed;
   assign check_ends = per_run_end && (walk.run_cut || (walk.run_failed && stop_q));
 
-  // A RUN may begin only in a cycle the walker is idle, and never in the cycle the check ends.
-  assign launch_ok = walk.run_idle && !ctl.abort && !check_ends;
+  // A RUN may begin only in a cycle the walker is idle and no ABORT comes. A RUN ends only in a
+  // cycle the walker is not idle, so a start never shares a cycle with the end of the check.
+  assign launch_ok = walk.run_idle && !ctl.abort;
   assign start = active_q && launch_ok && (pending_q || period_start);
   // A period start that cannot begin its RUN at once, or finds one already waiting, is an
   // overrun; at most one start waits.
