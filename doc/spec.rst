@@ -1191,18 +1191,18 @@ bit  source           event (one-cycle strobe)
 ===  ===============  ==============================================================
 0    VERDICT          the walker makes a non-OK verdict (the edge ``fail`` is set)
 1    BANK_ERROR       the STATUS BE bit is set: a walker BANK_ERROR or a VALIDATE
-                     PARITY or TABLE_PARITY fail (each one, also with BE already
-                     set)
+                      PARITY or TABLE_PARITY fail (each one, also with BE already
+                      set)
 2    LIN_ALARM        ``lin_alarm`` rises (irq_ctl compares it with its value one
-                     cycle earlier)
+                      cycle earlier)
 3    PERIOD_FAIL      a period's RUN ends with a non-OK verdict
 4    OVERRUN          a period start is an overrun
 5    TRACE            trace_buf keeps a trace (FIRST_FAIL: it freezes)
 6    ERROR            cmd_rx rejects a command (the first cycle its error word is
-                     offered to res_tx, one cycle after the word is taken)
+                      offered to res_tx, one cycle after the word is taken)
 7    VALIDATE_DONE    the validator's ``done``, pass or fail
 8    RUN_DONE         a RUN ends outside a periodic check, or a periodic check
-                     ends (see "period_tmr"); ABORT included
+                      ends (see "period_tmr"); ABORT included
 ===  ===============  ==============================================================
 
 res_tx
