@@ -9,7 +9,7 @@ PYTHON3 ?= python3
 VENV := $(BUILD)/venv
 PYTHON := $(VENV)/bin/python
 
-UNITS := walker tree_bank validator cmd_rx res_tx lin_chk
+UNITS := walker tree_bank validator cmd_rx res_tx lin_chk period_tmr trace_buf irq_ctl
 TBS := $(UNITS) top
 RTL_FILES := $(shell cat rtl/twig_seq.f)
 CHK_FILES := $(shell cat tb/chk/chk.f)
@@ -57,13 +57,15 @@ tb_top = tb_$(if $(filter top,$(1)),twig_seq,$(1))
 TS_SETS := narrow wide
 TS_PARAMS_narrow := X_W=1 Y_W=1 NODES=2 W_W=1 M=1 L=1 K_MAX=8 TIMEOUT_CYC=2 LABEL_W=1 RUN_W=1
 TS_PARAMS_wide := X_W=4 Y_W=4 NODES=32 W_W=8 M=8 L=8 K_MAX=1 TIMEOUT_CYC=65535 LABEL_W=8 RUN_W=8
-TS_BENCHES := top walker tree_bank validator cmd_rx lin_chk
+TS_BENCHES := top walker tree_bank validator cmd_rx lin_chk period_tmr trace_buf
 TS_NAMES_top := X_W Y_W NODES W_W M L K_MAX TIMEOUT_CYC LABEL_W RUN_W
 TS_NAMES_cmd_rx := X_W Y_W NODES W_W M L K_MAX LABEL_W RUN_W
 TS_NAMES_lin_chk := M L K_MAX
 TS_NAMES_walker := X_W Y_W NODES W_W LABEL_W RUN_W TIMEOUT_CYC
 TS_NAMES_tree_bank := X_W Y_W NODES W_W LABEL_W
 TS_NAMES_validator := X_W Y_W NODES W_W LABEL_W
+TS_NAMES_period_tmr := RUN_W
+TS_NAMES_trace_buf := X_W Y_W NODES W_W LABEL_W RUN_W
 TS_IDS := $(foreach s,$(TS_SETS),$(foreach b,$(TS_BENCHES),$(s)_$(b)))
 TS_SKIPS := tb/set_skips.txt
 # ts_params(set, bench): the set's NAME=value pairs of the bench's parameters.

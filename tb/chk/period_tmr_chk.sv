@@ -27,6 +27,10 @@ module period_tmr_chk
 );
   localparam logic [PER_W-1:0] SAT = '1;
 
+  // Set by a bench for the cycle in which it deposits the counters (test stimulus): their step
+  // checks skip the edge that ends that cycle.
+  bit counts_deposited = 1'b0;
+
   // The checker's own period grid: reloaded with P-1 at the arm and at every period start.
   logic [PER_W-1:0] grid_cnt;
   logic period_start;
@@ -95,16 +99,16 @@ module period_tmr_chk
 
   a_overruns_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      past_rst_n |-> overruns == ((overrun_q && over_prev != SAT) ? over_prev + 1'b1 : over_prev));
+      past_rst_n && !counts_deposited |-> overruns == ((overrun_q && over_prev != SAT) ? over_prev + 1'b1 : over_prev));
 
   a_failed_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      past_rst_n |-> periods_failed == ((period_fail_q && failed_prev != SAT) ?
+      past_rst_n && !counts_deposited |-> periods_failed == ((period_fail_q && failed_prev != SAT) ?
                                         failed_prev + 1'b1 : failed_prev));
 
   a_done_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      past_rst_n |-> (periods_done == done_prev) ||
+      past_rst_n && !counts_deposited |-> (periods_done == done_prev) ||
                      (run_end_q && done_prev != SAT && periods_done == done_prev + 1'b1));
 
   a_reset_values :

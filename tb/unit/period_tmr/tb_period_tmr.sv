@@ -676,6 +676,43 @@ module tb_period_tmr #(
     wait_inactive(200);
   endtask
 
+  // 2^24 periods or overruns take over 10^9 cycles even at PERIOD_MIN, so the three counters are
+  // deposited (hierarchically, in the design's count registers) three below their saturation
+  // value, and the model with them; periods with failing RUNs longer than two periods then take
+  // each counter to 2^24-1 and past it.
+  task automatic t_saturate();
+    int armed;
+    logic [PER_W-1:0] near;
+    near = SAT - 2'd3;
+    @(negedge clk);
+    dut.done_count_q = near;
+    dut.failed_count_q = near;
+    dut.overrun_count_q = near;
+    dut.u_period_tmr_chk.counts_deposited = 1'b1;
+    m_done = near;
+    m_failed = near;
+    m_over = near;
+    @(negedge clk);
+    dut.u_period_tmr_chk.counts_deposited = 1'b0;
+    send_period(PERIOD_MIN);
+    run_lo   = 3 * PERIOD_MIN;
+    run_hi   = 3 * PERIOD_MIN;
+    fail_pct = 100;
+    send_arm(1, 1'b0, armed);
+    idle(PERIOD_MIN * 30);
+    void'(check(
+        ctl_if.overruns === SAT && ctl_if.periods_done === SAT && ctl_if.periods_failed === SAT,
+        "counters not saturated at 2^24-1"
+    ));
+    void'(check(n_overruns >= 6 && n_fail_evt >= 6, "too few events to pass saturation"));
+    send_abort(armed);
+    wait_inactive(400);
+    void'(check(
+        ctl_if.overruns === SAT && ctl_if.periods_done === SAT && ctl_if.periods_failed === SAT,
+        "a saturated counter moved"
+    ));
+  endtask
+
   task automatic t_random(int cycles);
     random_cmds = 1'b1;
     for (int round = 0; round < 8; round++) begin
@@ -752,6 +789,7 @@ module tb_period_tmr #(
       "period_write": t_period_write();
       "fail_stop": t_fail_stop();
       "abort": t_abort();
+      "saturate": t_saturate();
       "random": t_random(cycles);
       default: fatal_error($sformatf("unknown test %s", test_name));
     endcase
