@@ -1,7 +1,9 @@
 // walker_chk: bound assertions of walker: x and word stream rules, one verdict per started
-// experiment, bank isolation and the swap boundary, response ordering, the timeout boundary,
-// BANK_ERROR and CHECK timing against the entry read on the bank port, the validated-bank start
-// rule, fail, quiet RUN and SUMMARY, RUN bookkeeping and legal state.
+// experiment, bank isolation and the swap boundary, response ordering, the timeout boundary, the
+// candidate registers against the entry-cycle reads, BANK_ERROR and CHECK timing, the checked
+// copies, the validated-bank start rule, fail, quiet RUN and SUMMARY, RUN bookkeeping, the
+// period_tmr and trace handshakes and legal state. A bench that deposits an upset into the
+// candidate registers or the copies increments cand_upset_count or copy_upset_count.
 module walker_chk
   import twig_seq_pkg::*;
 #(
@@ -70,7 +72,36 @@ module walker_chk
     input logic [$clog2(NODES+1)-1:0] steps,
     input logic [$clog2(TIMEOUT_CYC+1)-1:0] timer,
     input logic start,
-    input logic resp_accept
+    input logic resp_accept,
+    input logic [Y_W-1:0] y_data,
+    input logic [NRESP-1:0][NODE_W-1:0] cand_node,
+    input logic [NRESP-1:0] cand_port_used,
+    input logic [NRESP-1:0] cand_port_sync,
+    input logic [NRESP-1:0][X_W-1:0] cand_port_sym,
+    input logic [NRESP-1:0] cand_port_hdr_par,
+    input logic [NODE_W-1:0] cur_node,
+    input logic [NRESP-1:0][1:0] cand_kind,
+    input logic [NRESP-1:0][VAL_W-1:0] cand_value,
+    input logic [NRESP-1:0] cand_br_par,
+    input logic [NRESP-1:0] cand_in_range,
+    input logic [NRESP-1:0] cand_used,
+    input logic [NRESP-1:0] cand_sync,
+    input logic [NRESP-1:0][X_W-1:0] cand_sym,
+    input logic [NRESP-1:0] cand_hdr_par,
+    input logic [NRESP-1:0] cand_over,
+    input logic [NSYM-1:0][W_W-1:0] wcopy,
+    input logic [NSYM-1:0] wcopy_par,
+    input logic [NRESP-1:0] ycopy,
+    input logic ycopy_par,
+    input logic run_periodic,
+    input logic per_active,
+    input logic per_start,
+    input logic run_idle,
+    input logic run_end,
+    input logic exp_start,
+    input logic step_valid,
+    input logic exp_end,
+    input logic verdict_fail
 );
   localparam int STEP_W = $clog2(NODES + 1);
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
@@ -114,41 +145,87 @@ module walker_chk
   int step_age_q;
   int step_age;
   int verdict_wait;
+  // entered: the cycle before was the start or a response accept, so this is a node's entry
+  //          cycle if x is valid; ent_node and ent_hdr_bad: the node entered or decided on there
+  //          and the parity of its header as the walker got it (root: the start read; child:
+  //          the candidate port's read in the parent's entry cycle).
   logic entered;
   logic [NODE_W-1:0] ent_node;
   logic ent_hdr_bad;
-  logic ent_slot_bad;
-  logic [X_W-1:0] ent_sym;
-  logic [NSYM-1:0] ent_weight_bad;
-  logic ent_yalpha_bad;
+  logic ent_sync;
+  // Captures of the entry cycle: what the bank returned for each candidate (cap_*), valid until
+  // the next start; cand_upset_q: a deposit into a candidate since that entry cycle.
+  logic cap_valid;
+  logic [NRESP-1:0][1:0] cap_kind;
+  logic [NRESP-1:0][VAL_W-1:0] cap_value;
+  logic [NRESP-1:0] cap_br_par;
+  logic [NRESP-1:0] cap_in_range;
+  logic [NRESP-1:0] cap_used;
+  logic [NRESP-1:0] cap_sync;
+  logic [NRESP-1:0][X_W-1:0] cap_sym;
+  logic [NRESP-1:0] cap_hdr_par;
+  logic [NRESP-1:0] cap_over;
+  logic [NRESP-1:0] cap_child;  // a CHILD slot naming a node in range: its header is meaningful
+  // The copies as the bank returned them at the start, and the weight sum applied since.
+  logic [NSYM-1:0][W_W-1:0] start_weight;
+  logic [NSYM-1:0] start_weight_par;
+  logic [NRESP-1:0] start_yalpha;
+  logic start_yalpha_par;
+  logic [SUM_W+1:0] sum_q;
+  int cand_upset_count = 0;
+  int copy_upset_count = 0;
+  int cand_upset_seen;
+  int copy_upset_seen;
+  logic cand_upset_q;
+  logic copy_upset_q;
   logic run_is_quiet;
   int summaries;
   logic st_summary_prev;
   logic summary_taken;
 
-  logic [NSYM-1:0] weight_bad_now;
-  logic yalpha_bad_now;
-  logic slot_bad_now;
-  logic first_cycle;  // the first cycle of an entered node: its x is valid
-  logic fault_sure;  // a parity fault in that node the walker must find now
-  logic fault_none;  // no parity fault there, read at entry or now
+  logic copies_bad;  // a weight copy or the alphabet copy fails its parity check
+  logic slot_bad_now;  // a branch slot on the main port fails its parity check
+  logic first_cycle;  // the entry cycle of a node: its x is valid
+  logic fault_sure;  // a parity fault the walker must find at the end of this entry cycle
+  logic fault_none;  // no parity fault, and no deposit that could hide one
+  logic [NRESP-1:0][1:0] port_kind;  // slot y as the candidates take it (slot 0 at a sync node)
+  logic [NRESP-1:0][VAL_W-1:0] port_value;
+  logic [NRESP-1:0] port_br_par;
+  logic [NRESP-1:0][SUM_W+1:0] port_over_sum;
+  logic [NRESP-1:0] cand_slot_bad;  // a candidate register's slot fails its parity check
+  logic [NRESP-1:0] cap_hdr_bad;
+  logic [Y_W-1:0] sel;
+  logic cand_upset_any;
+  logic [VAL_W-1:0] sel_value;
+  logic [X_W-1:0] sel_sym;
+  logic copy_upset_any;
 
   always_comb begin
-    for (int sym = 0; sym < NSYM; sym++)
-    weight_bad_now[sym] = ^{rd_weight[sym], rd_weight_par[sym]};
-    yalpha_bad_now = ^{rd_yalpha, rd_yalpha_par};
-    slot_bad_now   = 1'b0;
+    copies_bad = ^{ycopy, ycopy_par};
+    for (int sym = 0; sym < NSYM; sym++) copies_bad |= ^{wcopy[sym], wcopy_par[sym]};
+    slot_bad_now = 1'b0;
     for (int resp = 0; resp < NRESP; resp++)
     slot_bad_now |= ^{rd_kind[resp], rd_value[resp], rd_br_par[resp]};
+    for (int resp = 0; resp < NRESP; resp++) begin
+      port_kind[resp] = ent_sync ? rd_kind[0] : rd_kind[resp];
+      port_value[resp] = ent_sync ? rd_value[0] : rd_value[resp];
+      port_br_par[resp] = ent_sync ? rd_br_par[0] : rd_br_par[resp];
+      port_over_sum[resp] = sum_q + (SUM_W + 2)'(start_weight[x_data]) +
+          (SUM_W + 2)'(start_weight[cand_port_sym[resp]]);
+      cand_slot_bad[resp] = ^{cand_kind[resp], cand_value[resp], cand_br_par[resp]};
+      cap_hdr_bad[resp] = ^{cap_used[resp], cap_sync[resp], cap_sym[resp], cap_hdr_par[resp]};
+    end
   end
 
+  assign sel = y_data;
+  assign sel_value = cand_value[sel];
+  assign sel_sym = cand_sym[sel];
   assign first_cycle = entered && st_wait_x;
-  // The header and slots are the walker's copy of the entry; the weight and the alphabet are
-  // stored bits that an upset may change between entry and the check: certain when both agree.
-  assign fault_sure = ent_hdr_bad || ent_slot_bad || (ent_weight_bad[ent_sym] &&
-      weight_bad_now[ent_sym]) || (ent_yalpha_bad && yalpha_bad_now);
-  assign fault_none = !ent_hdr_bad && !ent_slot_bad && !ent_weight_bad[ent_sym] &&
-      !weight_bad_now[ent_sym] && !ent_yalpha_bad && !yalpha_bad_now;
+  // A deposit into a candidate may make the walker's copy of a header differ from the read.
+  assign cand_upset_any = cand_upset_q || (cand_upset_count != cand_upset_seen);
+  assign copy_upset_any = copy_upset_q || (copy_upset_count != copy_upset_seen);
+  assign fault_sure = !cand_upset_any && (ent_hdr_bad || slot_bad_now || copies_bad);
+  assign fault_none = !cand_upset_any && !ent_hdr_bad && !slot_bad_now && !copies_bad;
 
   assign step_age = (x_valid && !x_valid_prev) ? 1 : step_age_q + 1;
   assign summary_taken = verdict_valid && verdict_ready && is_summary;
@@ -164,10 +241,11 @@ module walker_chk
       entered <= 1'b0;
       ent_node <= '0;
       ent_hdr_bad <= 1'b0;
-      ent_slot_bad <= 1'b0;
-      ent_sym <= '0;
-      ent_weight_bad <= '0;
-      ent_yalpha_bad <= 1'b0;
+      ent_sync <= 1'b0;
+      cap_valid <= 1'b0;
+      sum_q <= '0;
+      cand_upset_q <= 1'b0;
+      copy_upset_q <= 1'b0;
       run_is_quiet <= 1'b0;
       summaries <= 0;
       st_summary_prev <= 1'b0;
@@ -187,15 +265,51 @@ module walker_chk
       step_age_q <= waiting ? step_age : 0;
       verdict_wait <= (st_wait_x || st_wait_y || st_check) ? verdict_wait + 1 : 0;
       entered <= start || resp_accept;
-      ent_node <= rd_node;
-      ent_hdr_bad <= ^{rd_used, rd_sync, rd_sym, rd_hdr_par};
-      ent_slot_bad <= slot_bad_now;
-      ent_sym <= rd_sym;
-      ent_weight_bad <= weight_bad_now;
-      ent_yalpha_bad <= yalpha_bad_now;
-      if (run_start) begin
-        run_is_quiet <= run_quiet;
+      if (start) begin
+        ent_node <= '0;
+        ent_hdr_bad <= ^{rd_used, rd_sync, rd_sym, rd_hdr_par};
+        ent_sync <= rd_sync;
+        start_weight <= rd_weight;
+        start_weight_par <= rd_weight_par;
+        start_yalpha <= rd_yalpha;
+        start_yalpha_par <= rd_yalpha_par;
+        sum_q <= '0;
+        cap_valid <= 1'b0;
+      end else if (resp_accept) begin
+        // The node the response selects, entered or decided on in CHECK.
+        ent_node <= NODE_W'(cap_value[sel]);
+        ent_hdr_bad <= cap_hdr_bad[sel];
+        ent_sync <= cap_sync[sel];
+      end
+      if (x_transfer) sum_q <= sum_q + (SUM_W + 2)'(start_weight[x_data]);
+      if (first_cycle) begin
+        cap_valid <= 1'b1;
+        for (int resp = 0; resp < NRESP; resp++) begin
+          cap_kind[resp] <= port_kind[resp];
+          cap_value[resp] <= port_value[resp];
+          cap_br_par[resp] <= port_br_par[resp];
+          cap_in_range[resp] <= (port_value[resp] < VAL_W'(NODES)) &&
+              (port_value[resp] > VAL_W'(ent_node));
+          cap_child[resp] <= (port_kind[resp] == KIND_CHILD) &&
+              (port_value[resp] < VAL_W'(NODES)) && (port_value[resp] > VAL_W'(ent_node));
+          cap_used[resp] <= cand_port_used[resp];
+          cap_sync[resp] <= cand_port_sync[resp];
+          cap_sym[resp] <= cand_port_sym[resp];
+          cap_hdr_par[resp] <= cand_port_hdr_par[resp];
+          cap_over[resp] <= port_over_sum[resp] > (SUM_W + 2)'(exp_budget);
+        end
+      end
+      cand_upset_seen <= cand_upset_count;
+      copy_upset_seen <= copy_upset_count;
+      if (cand_upset_count != cand_upset_seen) cand_upset_q <= 1'b1;
+      else if (first_cycle || start) cand_upset_q <= 1'b0;
+      if (copy_upset_count != copy_upset_seen) copy_upset_q <= 1'b1;
+      else if (start) copy_upset_q <= 1'b0;
+      if (run_start || per_start) begin
+        run_is_quiet <= run_quiet || run_periodic || per_start;
         summaries <= 0;
+      end else if (abort && st_idle && !st_summary) begin
+        summaries <= 0;  // the all-zero SUMMARY that ends a periodic check between its RUNs
       end else if (st_summary && !st_summary_prev) begin
         summaries <= summaries + 1;
       end
@@ -384,8 +498,120 @@ module walker_chk
 
   a_check_error_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_check && !ent_hdr_bad && !ent_weight_bad[ent_sym] && !weight_bad_now[ent_sym]
+      st_check && !ent_hdr_bad && !copies_bad && !cand_upset_any
       |=> verdict_word.status != ST_BANK_ERROR);
+
+  // The checked copies: as the bank returned them at the start, unless deposited into; a copy
+  // that fails parity in any running cycle ends the experiment in BANK_ERROR at that edge.
+  a_copies_as_read_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (st_wait_x || st_wait_y || st_check) && !copy_upset_any |-> (wcopy == start_weight) &&
+      (wcopy_par == start_weight_par) && (ycopy == start_yalpha) &&
+      (ycopy_par == start_yalpha_par));
+
+  a_copy_fault_ends_experiment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (st_wait_x || st_wait_y || st_check) && copies_bad |=> st_verdict &&
+      (verdict_word.status == ST_BANK_ERROR));
+
+  // ---------------------------------------------------------------- candidates
+  // Each candidate register equals, field by field, what the bank returned for it in its node's
+  // entry cycle, in every cycle after that up to the response, unless a deposit hit it; its
+  // header fields and the over decision are compared for a CHILD slot in range only (the spec:
+  // meaningful for CHILD only).
+  for (genvar resp = 0; resp < NRESP; resp++) begin : g_cand
+    a_cand_slot_as_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (st_wait_x || st_wait_y) && !first_cycle && cap_valid && !cand_upset_any
+        |-> (cand_kind[resp] == cap_kind[resp]) && (cand_value[resp] == cap_value[resp]) &&
+        (cand_br_par[resp] == cap_br_par[resp]) && (cand_in_range[resp] == cap_in_range[resp]));
+
+    a_cand_header_as_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (st_wait_x || st_wait_y) && !first_cycle && cap_valid && !cand_upset_any &&
+        cap_child[resp] |-> (cand_used[resp] == cap_used[resp]) &&
+        (cand_sync[resp] == cap_sync[resp]) && (cand_sym[resp] == cap_sym[resp]) &&
+        (cand_hdr_par[resp] == cap_hdr_par[resp]) && (cand_over[resp] == cap_over[resp]));
+
+    // In the entry cycle candidate port y names the node slot y names, for a CHILD in range.
+    a_cand_port_names_child :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_cycle && (port_kind[resp] == KIND_CHILD) && (port_value[resp] < VAL_W'(NODES))
+        |-> cand_node[resp] == NODE_W'(port_value[resp]));
+  end
+
+  // A selected candidate whose slot fails parity (the response legal in the alphabet copy) ends
+  // the experiment in BANK_ERROR at the current node at the accept edge.
+  a_cand_slot_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_accept && ycopy[sel] && !copies_bad && cand_slot_bad[sel] |=> st_verdict &&
+      (verdict_word.status == ST_BANK_ERROR) && (verdict_word.leaf == R_LEAF_W'($past(
+      cur_node
+  ))));
+
+  // The accept decision is the selected candidate's: a good LEAF ends OK with its label, a good
+  // CHILD in range, used and within budget is entered with the candidate's symbol.
+  a_accept_leaf_from_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_accept && ycopy[sel] && !copies_bad && !cand_slot_bad[sel] &&
+      (cand_kind[sel] == KIND_LEAF) |=> !st_wait_x && !st_wait_y && !st_check &&
+      (!st_verdict || ((verdict_word.status == ST_OK) && (verdict_word.leaf == R_LEAF_W'($past(
+      sel_value
+  ))))));
+
+  a_accept_child_from_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_accept && ycopy[sel] && !copies_bad && !cand_slot_bad[sel] &&
+      (cand_kind[sel] == KIND_CHILD) && cand_in_range[sel] && cand_used[sel] && !cand_over[sel]
+      |=> st_wait_x && (cur_node == NODE_W'($past(
+      sel_value
+  ))) && (x_data == $past(
+      sel_sym
+  )));
+
+  // The response-accept cycle reads no bank: the main port addresses node 0 of the active bank
+  // in IDLE and the current node of the latched bank otherwise, and while a response is awaited
+  // neither it nor any candidate port moves, whatever y_data does (the benches drive y_data with
+  // noise in every cycle without y_valid). This checks that the addresses come from registers;
+  // that the select after y_data reads only registers is the spec's structure, checked here
+  // through the accept properties above, not proved.
+  a_main_port_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_idle ? ((rd_node == '0) && (rd_bank == active_bank)) :
+      ((rd_node == cur_node) && (rd_bank == exp_bank)));
+
+  a_ports_still_while_waiting_y :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_wait_y && $past(st_wait_y) |-> $stable(rd_node) && $stable(rd_bank) && $stable(
+      cand_node
+  ));
+
+  // ---------------------------------------------------------------- period_tmr, trace, irq
+  a_run_idle_is_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) run_idle |-> st_idle && !verdict_valid);
+
+  a_per_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) per_start |-> run_idle && !run_start);
+
+  a_run_end_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end |=> !run_end);
+
+  a_exp_start_follows_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> exp_start);
+
+  a_exp_start_only_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_start |-> $past(start));
+
+  a_exp_start_not_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_start |-> !exp_end);
+
+  a_step_only_in_experiment :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> !st_idle || $past(
+      !st_idle
+  ));
+
+  a_verdict_fail_sets_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_fail |=> fail);
 
   // bank_err strobes in the cycle whose edge registers BANK_ERROR, and only then.
   a_bank_err_is_verdict :
@@ -499,7 +725,8 @@ module walker_chk
   assert property (@(posedge clk) disable iff (!rst_n) run_start |-> !busy);
 
   a_busy_covers_run :
-  assert property (@(posedge clk) disable iff (!rst_n) busy == (!st_idle || (repeats_left != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !per_active && !$past(per_active) |-> busy == (!st_idle || (repeats_left != '0)));
 
   a_ctl_busy_is_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_busy == busy);
@@ -612,5 +839,34 @@ bind walker walker_chk #(
     .steps(steps),
     .timer(timer),
     .start(start),
-    .resp_accept(resp_accept)
+    .resp_accept(resp_accept),
+    .y_data(y_data),
+    .cand_node(bank.cand_node),
+    .cand_port_used(bank.cand_used),
+    .cand_port_sync(bank.cand_sync),
+    .cand_port_sym(bank.cand_sym),
+    .cand_port_hdr_par(bank.cand_hdr_par),
+    .cur_node(cur_node),
+    .cand_kind(cand_kind),
+    .cand_value(cand_value),
+    .cand_br_par(cand_br_par),
+    .cand_in_range(cand_in_range),
+    .cand_used(cand_used),
+    .cand_sync(cand_sync),
+    .cand_sym(cand_sym),
+    .cand_hdr_par(cand_hdr_par),
+    .cand_over(cand_over),
+    .wcopy(wcopy),
+    .wcopy_par(wcopy_par),
+    .ycopy(ycopy),
+    .ycopy_par(ycopy_par),
+    .run_periodic(ctl.run_periodic),
+    .per_active(per.active),
+    .per_start(per.start),
+    .run_idle(per.run_idle),
+    .run_end(per.run_end),
+    .exp_start(trace.exp_start),
+    .step_valid(trace.step_valid),
+    .exp_end(trace.exp_end),
+    .verdict_fail(evt.verdict_fail)
 );

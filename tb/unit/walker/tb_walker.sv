@@ -1,8 +1,8 @@
 // tb_walker: unit bench of the walker. A tree_bank model holds two trees with parity bits and
-// validated flags, a table-driven Mealy target answers on x/y with planned stalls and latencies,
-// a cmd_rx-side driver sends RUN (quiet or not), ABORT, CLEAR_FAIL, budget and swaps, a sink takes
-// words with random ready. A reference walker written from doc/spec.rst ("walker", "Timeout",
-// "Timing") predicts every verdict and SUMMARY and every cycle of it.
+// validated flags and serves the main and candidate ports, a table-driven Mealy target answers on
+// x/y with planned stalls and latencies, a cmd_rx-side driver sends RUN, ABORT, CLEAR_FAIL, budget
+// and swaps, a period_tmr-side driver and a trace sink play the walker's 2.0 partners, a sink takes
+// words with random ready. A reference walker written from doc/spec.rst predicts every word.
 module tb_walker #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -62,6 +62,19 @@ module tb_walker #(
 
   word_stream_if vs ();
 
+  walk_per_if #(.RUN_W(RUN_W)) wp ();
+
+  walk_trace_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) wt ();
+
+  irq_evt_if ev_if ();
+
   walker #(
       .X_W(X_W),
       .Y_W(Y_W),
@@ -83,7 +96,10 @@ module tb_walker #(
       .fail(fail_out),
       .ctl(cw.walker),
       .bank(wb.walker),
-      .verdict(vs.src)
+      .verdict(vs.src),
+      .per(wp.walker),
+      .trace(wt.walker),
+      .evt(ev_if.walker)
   );
 
   // ================================================================ tree_bank model
@@ -146,19 +162,42 @@ module tb_walker #(
     end
     wb.rd_yalpha = NRESP'(b_yalpha[bank]);
     wb.rd_yalpha_par = par_of(b_yalpha[bank], NRESP) ^ b_aflip[bank];
+    // Candidate header ports: the header of the node each one names, on the same bank.
+    for (int r = 0; r < NRESP; r++) begin
+      int cand = int'(wb.cand_node[r]);
+      if (cand < NODES) begin
+        wb.cand_used[r] = 1'(b_used[bank][cand]);
+        wb.cand_sym[r] = X_W'(b_sym[bank][cand]);
+        wb.cand_sync[r] = 1'(b_sync[bank][cand]);
+        wb.cand_hdr_par[r] = par_of((b_used[bank][cand] << (X_W + 1)) |
+                                    (b_sync[bank][cand] << X_W) | b_sym[bank][cand], X_W + 2) ^
+            b_hflip[bank][cand];
+      end else begin
+        wb.cand_used[r] = 1'b0;
+        wb.cand_sym[r] = '0;
+        wb.cand_sync[r] = 1'b0;
+        wb.cand_hdr_par[r] = 1'b0;
+      end
+    end
   end
   assign wb.active_bank = active_q;
   assign wb.swap_pending = swap_req;
   assign wb.active_validated = b_valid[active_q];
 
-  // Parity faults as the walker checks them.
+  // Parity faults of stored items as the model holds them now.
   function automatic bit hdr_bad(input int bk, input int node);
     return b_hflip[bk][node];
   endfunction
 
-  function automatic bit entry_bad(input int bk, input int node);
-    bit bad = b_hflip[bk][node] || b_wflip[bk][b_sym[bk][node]] || b_aflip[bk];
+  function automatic bit slots_bad(input int bk, input int node);
+    bit bad = 1'b0;
     for (int r = 0; r < NRESP; r++) bad |= b_bflip[bk][node][r];
+    return bad;
+  endfunction
+
+  function automatic bit table_bad(input int bk);
+    bit bad = b_aflip[bk];
+    for (int s = 0; s < NSYM; s++) bad |= b_wflip[bk][s];
     return bad;
   endfunction
 
@@ -237,43 +276,72 @@ module tb_walker #(
 
   // ================================================================ reference walker
   int ex_x[NODES+1];  // symbols presented, in order
+  int ex_node[NODES+1];  // node of each presented step
+  int ex_sum_before[NODES+1];  // weight sum before each presented step's symbol
   int ex_nx;
   int ex_steps;  // symbols applied
   logic [31:0] ex_word;
   bit ex_fast;  // every step always-ready with latency 1
   int ex_status;
   int ex_leaf;
+  int ex_sum;
   bit ex_check;  // the verdict follows a CHECK cycle (a node decided on, not entered)
   bit ex_be_last;  // the last presented step ends in BANK_ERROR in its node's first cycle
   bit ex_be_taken;  // ... and its x was taken in that cycle
-  // Parity checks of nodes at step positions below this one were made before an upset that the
-  // prediction now includes (0: every check sees the bank as it is).
-  int be_from_step = 0;
+  bit ex_cand_be;  // the last step ends in BANK_ERROR from its selected candidate's slot
+  // The copies of the weights and the alphabet taken at the start of the current experiment.
+  int ex_wcopy[NSYM];
+  int ex_acopy;
+  // Deposits into the walker's candidate registers during the current experiment, by the step
+  // position of the node whose candidates they hit: a mask over the candidates y. dep_used marks
+  // a header deposit that flipped the candidate's used bit.
+  int dep_slot[int];
+  int dep_hdr[int];
+  int dep_used[int];
+
+  function automatic bit dep_has(input int dep[int], input int pos, input int resp);
+    if (!dep.exists(pos)) return 1'b0;
+    return 1'((dep[pos] >> resp) & 1);
+  endfunction
 
   // One experiment on bank bk from node 0, with the budget and target state at its start,
-  // consuming plans from idx on. Returns the next plan index.
+  // consuming plans from idx on. Returns the next plan index. Reads follow doc/spec.rst, "walker":
+  // the weights, the alphabet and the root header at the start; a node's branch slots and the
+  // headers its CHILD slots name in that node's entry cycle (set_view places the upsets that
+  // landed during the experiment before or after each read).
   function automatic int ref_predict(input int bk, input int budget, input int mstate,
                                      input int idx);
     int node = 0;
+    int pos = 0;
     int sum = 0;
     int steps = 0;
     int status = -1;
     int leaf = 0;
+    bit copies_bad;
+    int h_used;
+    int h_sym;
+    int h_sync;
+    bit h_bad;
     ex_nx = 0;
     ex_fast = 1'b1;
     ex_check = 1'b0;
     ex_be_last = 1'b0;
     ex_be_taken = 1'b0;
+    ex_cand_be = 1'b0;
+    set_view(0);
+    for (int s = 0; s < NSYM; s++) ex_wcopy[s] = b_weight[bk][s];
+    ex_acopy = b_yalpha[bk];
+    copies_bad = table_bad(bk);
+    h_used = b_used[bk][0];
+    h_sym = b_sym[bk][0];
+    h_sync = b_sync[bk][0];
+    h_bad = hdr_bad(bk, 0);
     // The root is decided on in the start cycle: unused or over budget, it is not entered and
-    // one CHECK cycle looks at its header (and for BUDGET the weight compared).
-    if (b_used[bk][0] == 0) begin
+    // one CHECK cycle looks at its header and the copies.
+    if (h_used == 0 || ex_wcopy[h_sym] > budget) begin
       ex_check = 1'b1;
-      status = (hdr_bad(bk, 0) && be_from_step == 0) ? int'(ST_BANK_ERROR) : int'(ST_NO_MATCH);
-      leaf = 0;
-    end else if (b_weight[bk][b_sym[bk][0]] > budget) begin
-      ex_check = 1'b1;
-      status = ((hdr_bad(bk, 0) || b_wflip[bk][b_sym[bk][0]]) && be_from_step == 0) ?
-          int'(ST_BANK_ERROR) : int'(ST_BUDGET);
+      if (h_bad || copies_bad) status = int'(ST_BANK_ERROR);
+      else status = (h_used == 0) ? int'(ST_NO_MATCH) : int'(ST_BUDGET);
       leaf = 0;
     end
     while (status < 0) begin
@@ -281,15 +349,20 @@ module tb_walker #(
       int weight;
       int resp;
       int br;
+      int kind;
+      int value;
       plan_t plan;
-      // Entered node: its x is presented; the first cycle checks its copy, weight, alphabet.
-      sym = b_sym[bk][node];
-      weight = b_weight[bk][sym];
+      set_view(pos);
+      // Entered node: its x is presented; its first cycle checks the header it was entered with,
+      // its slots as the main port returns them, and the copies.
+      sym = h_sym;
+      weight = ex_wcopy[sym];
       plan = get_plan(idx);
       ex_x[ex_nx] = sym;
+      ex_node[ex_nx] = node;
+      ex_sum_before[ex_nx] = sum;
       ex_nx++;
-      if (plan.sx != 0 || plan.lat != 1 || plan.mute) ex_fast = 1'b0;
-      if (entry_bad(bk, node) && ex_nx - 1 >= be_from_step) begin
+      if (h_bad || copies_bad || slots_bad(bk, node)) begin
         be_plan[idx] = 1'b1;
         idx++;
         ex_be_last = 1'b1;
@@ -297,7 +370,6 @@ module tb_walker #(
           ex_be_taken = 1'b1;
           sum += weight;
           steps++;
-          resp   = (plan.yforce >= 0) ? plan.yforce : m_out[mstate][sym];
           mstate = m_next[mstate][sym];
         end
         status = int'(ST_BANK_ERROR);
@@ -319,35 +391,59 @@ module tb_walker #(
         leaf   = node;
         break;
       end
-      if (b_yalpha[bk][resp] == 0) begin
+      if (((ex_acopy >> resp) & 1) == 0) begin
         status = int'(ST_ILLEGAL_Y);
         leaf   = node;
         break;
       end
-      br = (b_sync[bk][node] != 0) ? 0 : resp;
-      case (b_kind[bk][node][br])
+      // The selected candidate's slot is checked again from its register.
+      if (dep_has(dep_slot, pos, resp)) begin
+        ex_cand_be = 1'b1;
+        status = int'(ST_BANK_ERROR);
+        leaf = node;
+        break;
+      end
+      br = (h_sync != 0) ? 0 : resp;
+      kind = b_kind[bk][node][br];
+      value = b_value[bk][node][br];
+      case (kind)
         int'(KIND_CHILD): begin
-          int child = b_value[bk][node][br];
-          if (child >= NODES || child <= node) begin
-            // Not above the current node: NO_MATCH here at once, no child header decides it.
+          if (value >= NODES || value <= node) begin
+            // Not in range: NO_MATCH here at once, no child header decides it.
             status = int'(ST_NO_MATCH);
             leaf   = node;
-          end else if (b_used[bk][child] == 0) begin
-            // Unused child: CHECK on its header; a fault names the child.
-            bit bad = hdr_bad(bk, child) && ex_nx >= be_from_step;
-            ex_check = 1'b1;
-            status   = bad ? int'(ST_BANK_ERROR) : int'(ST_NO_MATCH);
-            leaf     = bad ? child : node;
-          end else if (sum + b_weight[bk][b_sym[bk][child]] > budget) begin
-            ex_check = 1'b1;
-            status = ((hdr_bad(bk, child) || b_wflip[bk][b_sym[bk][child]]) &&
-                      ex_nx >= be_from_step) ? int'(ST_BANK_ERROR) : int'(ST_BUDGET);
-            leaf = child;
-          end else node = child;
+          end else begin
+            int c_used = b_used[bk][value];
+            int c_sym = b_sym[bk][value];
+            int c_sync = b_sync[bk][value];
+            bit c_bad = hdr_bad(bk, value);
+            if (dep_has(dep_hdr, pos, resp)) begin
+              c_bad = 1'b1;
+              if (dep_has(dep_used, pos, resp)) c_used ^= 1;
+            end
+            if (c_used == 0 || sum + ex_wcopy[c_sym] > budget) begin
+              // Decided on, not entered: CHECK on its header from the candidate.
+              ex_check = 1'b1;
+              if (c_bad) begin
+                status = int'(ST_BANK_ERROR);
+                leaf   = value;
+              end else begin
+                status = (c_used == 0) ? int'(ST_NO_MATCH) : int'(ST_BUDGET);
+                leaf   = (c_used == 0) ? node : value;
+              end
+            end else begin
+              node = value;
+              pos++;
+              h_used = c_used;
+              h_sym = c_sym;
+              h_sync = c_sync;
+              h_bad = c_bad;
+            end
+          end
         end
         int'(KIND_LEAF): begin
           status = int'(ST_OK);
-          leaf   = b_value[bk][node][br];
+          leaf   = value;
         end
         default: begin
           status = int'(ST_NO_MATCH);
@@ -355,9 +451,11 @@ module tb_walker #(
         end
       endcase
     end
+    set_view(NODES + 2);
     ex_status = status;
     ex_leaf   = leaf;
     ex_steps  = steps;
+    ex_sum    = sum;
     ex_word   = make_verdict(3'(status), 8'(leaf), 13'(sum), 6'(steps));
     return idx;
   endfunction
@@ -452,6 +550,50 @@ module tb_walker #(
   int last_taken_cycle;
   bit trace;  // +trace: one line per cycle
 
+  // Trace port expectations, by the cycle they are due in (doc/spec.rst, "walker", trace port).
+  typedef struct {
+    bit start;
+    bit step;
+    int node;
+    int x;
+    int y;
+    bit has_y;
+    bit fin;
+    int status;
+    int leaf;
+    int sum;
+    int steps;
+    int index;
+  } trace_due_t;
+  trace_due_t trace_due[int];
+  int trace_steps_seen;
+  int trace_ends_seen;
+  bit x_open;  // the current step's symbol was taken and its response not yet accepted
+  int run_total;  // experiments the current RUN was started with
+  int run_exp_index;  // index of the current experiment in its RUN, 1 for the first
+  bit periodic;  // the current RUN is periodic (quiet, SUMMARY only if failed or last)
+  bit run_end_due;  // run_end is due in this cycle
+  int run_end_count;
+  // Candidate registers as the bank held their sources in the entry cycle of step cap_step.
+  int cap_step;
+  int cap_cycle;
+  int cap_node;
+  int cap_kind[NRESP];
+  int cap_value[NRESP];
+  int cap_par[NRESP];
+  int cap_in_range[NRESP];
+  int cap_used[NRESP];
+  int cap_sync[NRESP];
+  int cap_sym[NRESP];
+  int cap_hpar[NRESP];
+  int cap_over[NRESP];
+  int cand_dep_mask;  // candidates deposited into during this step: not compared
+  int cand_checks;
+  bit copy_end_req;  // a copy of the weights or the alphabet was upset in this cycle
+  int per_dc_until;  // busy is not compared up to this cycle (a periodic check's edges)
+  bit periodic_test;  // the bench plays an active period_tmr
+  bit active_seen;
+
   assign y_valid = drv_y_valid;
   assign y_data  = drv_y_data;
   assign x_ready = x_valid ? (drv_xwait >= drv_sx) : drv_idle_ready;
@@ -503,8 +645,16 @@ module tb_walker #(
     st_budget = int'(cw.budget);
     st_mstate = tgt_state;
     st_idx = ref_idx;
+    mid_upsets.delete();
+    dep_slot.delete();
+    dep_hdr.delete();
+    dep_used.delete();
+    cand_dep_mask = 0;
+    cap_step = -1;
+    x_open = 1'b0;
     ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
     start_cycle = cycle;
+    trace_due[cycle+1].start = 1'b1;
     if (last_taken_cycle > 0) gap_cycles.push_back(cycle + 1 - last_taken_cycle);
     rep--;
     step_index = 0;
@@ -515,6 +665,7 @@ module tb_walker #(
     end
     verdict_seen = 1'b0;
     exp_started++;
+    run_exp_index = exp_started - run_first_exp;
     flips_in_experiment = swap_count;
   endfunction
 
@@ -526,11 +677,13 @@ module tb_walker #(
     end else begin
       ms = MS_IDLE;
       busy_exp = 1'b0;
+      run_end_due = 1'b1;
     end
   endfunction
 
   function automatic void step_x();
     if (x_ready) begin
+      x_open = 1'b1;
       ms = MS_YW;
       if (wait_count == TIMEOUT_CYC) begin  // taken at t = T: the response cannot be in time
         ev = EV_V;
@@ -604,7 +757,14 @@ module tb_walker #(
       verdict_bank.push_back(int'(active_q));
       last_taken_cycle = cycle;
       if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
-      if (rep_before_abort == 0) begin
+      if (rep_before_abort == 0 && periodic && run_non_ok == 0 && wp.active && !cw.run_abort)
+      begin
+        // A periodic RUN, all OK, not the last of its check: it ends without a word.
+        if (vs.valid)
+          fail($sformatf("periodic RUN: word %s offered at the end of an all-OK RUN", vstr(vs.data)));
+        ms = MS_IDLE;
+        run_end_due = 1'b1;
+      end else if (rep_before_abort == 0) begin
         if (!vs.valid) fail("quiet RUN: SUMMARY not offered in the cycle its OK verdict would be");
         ms = MS_SUMW;
         sum_wait = 0;
@@ -651,6 +811,7 @@ module tb_walker #(
       run_words++;
       ms = MS_IDLE;
       busy_exp = 1'b0;
+      run_end_due = 1'b1;
     end else ms = MS_SUM;
   endfunction
 
@@ -661,8 +822,18 @@ module tb_walker #(
     bit in_exp;
     bit gap_cancel;
     bit made;
+    bit copy_end;
+    bit x_taken_now;
     int rep_before_abort;
+    mon_state_t ms_before;
     resp_now  = drv_y_valid && (drv_y_kind == 1);
+    ms_before = ms;
+    x_taken_now = x_valid && x_ready;
+    copy_end = copy_end_req && (ms == MS_XW || ms == MS_YW || (ms == MS_FIRST && ev == EV_X));
+    if (copy_end_req && !copy_end) fail("bench: copy upset outside a wait");
+    copy_end_req = 1'b0;
+    trace_cycle();
+    candidate_cycle();
     stray_now = drv_y_valid && (drv_y_kind != 1);
     tb_unit_pkg::check_count++;
     if (trace)
@@ -704,7 +875,7 @@ module tb_walker #(
       fail("control output unknown");
     if (wb.rd_bank !== active_q)
       fail($sformatf("rd_bank %b differs from the active bank %b", wb.rd_bank, active_q));
-    if (cycle > busy_dc_until && (busy !== busy_exp || cw.busy !== busy_exp))
+    if (cycle > busy_dc_until && cycle > per_dc_until && (busy !== busy_exp || cw.busy !== busy_exp))
       fail($sformatf("busy %b / ctl.busy %b, expected %b", busy, cw.busy, busy_exp));
     if (cw.fail !== fail_exp || fail_out !== fail_exp)
       fail($sformatf("fail %b / ctl.fail %b, expected %b", fail_out, cw.fail, fail_exp));
@@ -759,12 +930,30 @@ module tb_walker #(
     rep_before_abort = rep;
     if (cw.run_abort && in_exp) rep = 0;
 
+    if (wp.run_idle !== (ms == MS_IDLE))
+      fail($sformatf("run_idle %b, expected %b", wp.run_idle, ms == MS_IDLE));
     case (ms)
       MS_IDLE: begin
         if (x_valid || vs.valid) fail("x_valid or a word valid while idle");
-        if (cw.run_start) begin
-          rep   = int'(cw.run_count);
-          quiet = cw.run_quiet;
+        if (cw.run_start && wp.start) fail("bench: run_start with per.start");
+        if (cw.run_abort && wp.active && !cw.run_start && !wp.start) begin
+          // ABORT while the periodic check is active and no RUN runs: the all-zero SUMMARY.
+          quiet = 1'b1;
+          periodic = 1'b1;
+          run_total = 1;
+          run_completed = 0;
+          run_non_ok = 0;
+          run_first_status = 0;
+          run_first_leaf = 0;
+          run_words = 0;
+          busy_exp = 1'b1;
+          ms = MS_SUMW;
+          sum_wait = 0;
+        end else if (cw.run_start || wp.start) begin
+          rep = int'(cw.run_start ? cw.run_count : wp.count);
+          periodic = wp.start || cw.run_periodic;
+          quiet = cw.run_start ? (cw.run_quiet || cw.run_periodic) : 1'b1;
+          run_total = rep;
           if (cw.run_abort) fail("bench: abort with run_start");
           busy_exp = 1'b1;
           run_first_exp = exp_started;
@@ -802,9 +991,11 @@ module tb_walker #(
             fail($sformatf(
                  "step %0d: x_data %0d, expected %0d", step_index, x_data, ex_x[step_index]));
           wait_count = 1;
+          capture_candidates();
           if (ex_be_last && step_index == ex_nx - 1) begin
             // Parity fault in this node: BANK_ERROR at the end of its first cycle.
             if (x_ready != ex_be_taken) fail("bench: first-cycle x_ready against the plan");
+            x_open = x_ready;
             ev = EV_V;
             ms = MS_FIRST;
           end else step_x();
@@ -820,6 +1011,12 @@ module tb_walker #(
         wait_count++;
         if (x_valid || vs.valid) fail("x_valid or verdict valid while waiting for the response");
         if (resp_now) begin
+          trace_due[cycle+1].step = 1'b1;
+          trace_due[cycle+1].node = ex_node[step_index];
+          trace_due[cycle+1].x = ex_x[step_index];
+          trace_due[cycle+1].y = int'(drv_y_data);
+          trace_due[cycle+1].has_y = 1'b1;
+          x_open = 1'b0;
           step_index++;
           if (step_index < ex_nx) begin
             ev = EV_X;
@@ -847,9 +1044,52 @@ module tb_walker #(
       default: fail("monitor state");
     endcase
 
+    // An upset copy of the weights or the alphabet ends the experiment at the end of this cycle
+    // with BANK_ERROR at the node it is at; a symbol taken in this cycle or before is applied.
+    if (copy_end) begin
+      bit taken = x_open;
+      ex_status = int'(ST_BANK_ERROR);
+      ex_leaf = ex_node[step_index];
+      ex_steps = step_index + (taken ? 1 : 0);
+      ex_sum = ex_sum_before[step_index] + (taken ? ex_wcopy[ex_x[step_index]] : 0);
+      ex_word = make_verdict(ST_BANK_ERROR, 8'(ex_leaf), 13'(ex_sum), 6'(ex_steps));
+      ex_fast = 1'b0;
+      ex_check = 1'b0;
+      ex_be_last = 1'b0;
+      ex_cand_be = 1'b0;
+      // The target has used the plans of the steps presented so far, this one included.
+      ref_idx = st_idx + step_index + 1;
+      if (x_taken_now) be_plan[st_idx+step_index] = 1'b1;
+      else if (taken) begin
+        tg_resp_kind = 2;  // the response on its way is stray
+        tg_win_hi = cycle;
+      end
+      ev = EV_V;
+      ms = MS_FIRST;
+    end
+
     // A verdict is made at this edge: fail rises with any status but OK, bank_err strobes in
     // this cycle for BANK_ERROR; fail falls only at fail_clr without a non-OK verdict.
     made = (ms == MS_FIRST) && (ev == EV_V);
+    if (made) begin
+      if (x_open) begin  // the last step's symbol was taken, its response never came
+        trace_due[cycle+1].step = 1'b1;
+        trace_due[cycle+1].node = ex_node[step_index];
+        trace_due[cycle+1].x = ex_x[step_index];
+        trace_due[cycle+1].y = 0;
+        trace_due[cycle+1].has_y = 1'b0;
+        x_open = 1'b0;
+      end
+      trace_due[cycle+1].fin = 1'b1;
+      trace_due[cycle+1].status = ex_status;
+      trace_due[cycle+1].leaf = ex_leaf;
+      trace_due[cycle+1].sum = ex_sum;
+      trace_due[cycle+1].steps = ex_steps;
+      trace_due[cycle+1].index = run_exp_index;
+    end
+    if (ev_if.verdict_fail !== (made && ex_status != int'(ST_OK)))
+      fail($sformatf("evt.verdict_fail %b, expected %b", ev_if.verdict_fail,
+                     made && ex_status != int'(ST_OK)));
     if (wb.bank_err !== (made && ex_status == int'(ST_BANK_ERROR)))
       fail($sformatf(
            "bank_err %b, expected %b", wb.bank_err, made && ex_status == int'(ST_BANK_ERROR)));
@@ -875,6 +1115,157 @@ module tb_walker #(
       end
       fail_exp = 1'b1;
     end else if (cw.fail_clr) fail_exp = 1'b0;
+    // run_end at the edge a RUN ends, with its failed and cut flags.
+    if (wp.run_end !== run_end_due) fail($sformatf("run_end %b, expected %b", wp.run_end, run_end_due));
+    else if (run_end_due) begin
+      run_end_count++;
+      if (wp.run_failed !== (run_non_ok != 0))
+        fail($sformatf("run_failed %b, expected %b", wp.run_failed, run_non_ok != 0));
+      if (wp.run_cut !== (run_completed < run_total))
+        fail($sformatf(
+             "run_cut %b, expected %b (%0d of %0d experiments)",
+             wp.run_cut,
+             run_completed < run_total,
+             run_completed,
+             run_total
+             ));
+    end
+    run_end_due = 1'b0;
+    if (periodic_test) begin
+      // busy covers the periodic check; its edges with active are not compared.
+      if (ms == MS_IDLE) busy_exp = wp.active;
+      if (wp.active != active_seen) begin
+        per_dc_until = cycle + 2;
+        active_seen  = wp.active;
+      end
+    end
+  endfunction
+
+  // Trace port: every strobe in its cycle with its fields, nothing else.
+  function automatic void trace_cycle();
+    trace_due_t due;
+    if (trace_due.exists(cycle)) begin
+      due = trace_due[cycle];
+      trace_due.delete(cycle);
+    end else due = '{default: 0};
+    if ($isunknown({wt.exp_start, wt.step_valid, wt.exp_end})) fail("trace strobe unknown");
+    if (wt.exp_start !== due.start) fail($sformatf("trace exp_start %b, expected %b", wt.exp_start, due.start));
+    if (wt.step_valid !== due.step)
+      fail($sformatf("trace step_valid %b, expected %b", wt.step_valid, due.step));
+    else if (due.step) begin
+      trace_steps_seen++;
+      if (int'(wt.step_node) != due.node || int'(wt.step_x) != due.x ||
+          int'(wt.step_y) != due.y || wt.step_has_y !== due.has_y)
+        fail($sformatf(
+             "trace step {node %0d x %0d y %0d has_y %b}, expected {node %0d x %0d y %0d has_y %b}",
+             wt.step_node,
+             wt.step_x,
+             wt.step_y,
+             wt.step_has_y,
+             due.node,
+             due.x,
+             due.y,
+             due.has_y
+             ));
+    end
+    if (wt.exp_end !== due.fin) fail($sformatf("trace exp_end %b, expected %b", wt.exp_end, due.fin));
+    else if (due.fin) begin
+      trace_ends_seen++;
+      if (int'(wt.end_status) != due.status || int'(wt.end_leaf) != due.leaf ||
+          int'(wt.end_weight_sum) != due.sum || int'(wt.end_steps) != due.steps ||
+          int'(wt.end_index) != due.index)
+        fail($sformatf(
+             "trace exp_end {status %0d leaf %0d sum %0d steps %0d index %0d}, expected {%0d %0d %0d %0d %0d}",
+             wt.end_status,
+             wt.end_leaf,
+             wt.end_weight_sum,
+             wt.end_steps,
+             wt.end_index,
+             due.status,
+             due.leaf,
+             due.sum,
+             due.steps,
+             due.index
+             ));
+    end
+  endfunction
+
+  // The entry cycle of step step_index: what the bank holds now for each candidate, and the
+  // candidate ports' addresses.
+  function automatic void capture_candidates();
+    int bk = st_bank;
+    int node = ex_node[step_index];
+    cap_step = step_index;
+    cap_cycle = cycle;
+    cap_node = node;
+    cand_dep_mask = 0;
+    if (int'(wb.rd_node) != node)
+      fail($sformatf("entry cycle: main port node %0d, expected %0d", wb.rd_node, node));
+    for (int r = 0; r < NRESP; r++) begin
+      int br = (b_sync[bk][node] != 0) ? 0 : r;
+      int value = b_value[bk][node][br];
+      cap_kind[r] = b_kind[bk][node][br];
+      cap_value[r] = value;
+      cap_par[r] = par_of((cap_kind[r] << VAL_W) | value, VAL_W + 2) ^ b_bflip[bk][node][br];
+      cap_in_range[r] = (value < NODES && value > node) ? 1 : 0;
+      if (cap_kind[r] == int'(KIND_CHILD) && cap_in_range[r] != 0) begin
+        if (int'(wb.cand_node[r]) != value)
+          fail($sformatf("entry cycle: candidate port %0d names node %0d, expected %0d", r,
+                         wb.cand_node[r], value));
+        cap_used[r] = b_used[bk][value];
+        cap_sync[r] = b_sync[bk][value];
+        cap_sym[r] = b_sym[bk][value];
+        cap_hpar[r] = par_of((cap_used[r] << (X_W + 1)) | (cap_sync[r] << X_W) | cap_sym[r],
+                             X_W + 2) ^ b_hflip[bk][value];
+        cap_over[r] = (ex_sum_before[step_index] + ex_wcopy[ex_x[step_index]] +
+                       ex_wcopy[cap_sym[r]] > st_budget) ? 1 : 0;
+      end
+    end
+  endfunction
+
+  // Every candidate register against its capture, in every cycle after the entry cycle up to
+  // and including the response-accept cycle, unless it was deposited into (a test stimulus).
+  function automatic void candidate_cycle();
+    if (!(ms == MS_XW || ms == MS_YW) || step_index != cap_step || cycle <= cap_cycle) return;
+    for (int r = 0; r < NRESP; r++) begin
+      bit child;
+      if ((cand_dep_mask >> r) & 1) continue;
+      cand_checks++;
+      child = cap_kind[r] == int'(KIND_CHILD) && cap_in_range[r] != 0;
+      if (int'(dut.cand_kind[r]) != cap_kind[r] || int'(dut.cand_value[r]) != cap_value[r] ||
+          int'(dut.cand_br_par[r]) != cap_par[r] || int'(dut.cand_in_range[r]) != cap_in_range[r])
+        fail($sformatf(
+             "node %0d candidate %0d: {kind %0d value %0d par %0d in_range %0d}, bank held {%0d %0d %0d %0d}",
+             cap_node,
+             r,
+             dut.cand_kind[r],
+             dut.cand_value[r],
+             dut.cand_br_par[r],
+             dut.cand_in_range[r],
+             cap_kind[r],
+             cap_value[r],
+             cap_par[r],
+             cap_in_range[r]
+             ));
+      if (child && (int'(dut.cand_used[r]) != cap_used[r] || int'(dut.cand_sync[r]) != cap_sync[r] ||
+                    int'(dut.cand_sym[r]) != cap_sym[r] || int'(dut.cand_hdr_par[r]) != cap_hpar[r] ||
+                    int'(dut.cand_over[r]) != cap_over[r]))
+        fail($sformatf(
+             "node %0d candidate %0d: header {used %0d sync %0d x %0d par %0d over %0d}, expected {%0d %0d %0d %0d %0d}",
+             cap_node,
+             r,
+             dut.cand_used[r],
+             dut.cand_sync[r],
+             dut.cand_sym[r],
+             dut.cand_hdr_par[r],
+             dut.cand_over[r],
+             cap_used[r],
+             cap_sync[r],
+             cap_sym[r],
+             cap_hpar[r],
+             cap_over[r]
+             ));
+    end
   endfunction
 
   // The target: takes x when its plan says so, answers from its table, injects strays.
@@ -974,6 +1365,12 @@ module tb_walker #(
       evt_pending = 1'b0;
       ref_idx = ref_idx + 1000;
       tgt_idx = ref_idx;
+      trace_due.delete();
+      run_end_due = 1'b0;
+      x_open = 1'b0;
+      copy_end_req = 1'b0;
+      periodic = 1'b0;
+      cap_step = -1;
       target_reset();
       active_q <= 1'b0;
       swap_req <= 1'b0;
@@ -1102,6 +1499,28 @@ module tb_walker #(
     apply_upset(up);
     upsets_done.push_back(up);
     upset_count++;
+  endfunction
+
+  // Upsets that landed during the current experiment, each after the entry cycle of the node
+  // at step position pos; shown: the model's bits hold it now.
+  typedef struct {
+    upset_t up;
+    int pos;
+    bit shown;
+  } mid_upset_t;
+
+  mid_upset_t mid_upsets[$];
+
+  // The bank as read in the entry cycle of the node at step position readpos (0: the start and
+  // the root's entry): an upset that landed at position pos is in it only if pos < readpos.
+  function automatic void set_view(input int readpos);
+    foreach (mid_upsets[i]) begin
+      bit want = mid_upsets[i].pos < readpos;
+      if (want != mid_upsets[i].shown) begin
+        apply_upset(mid_upsets[i].up);
+        mid_upsets[i].shown = want;
+      end
+    end
   endfunction
 
   // Flips every upset bit back and validates both banks again (the host rewrote them).
@@ -1514,15 +1933,74 @@ module tb_walker #(
     return verdicts - run_first_verdict;
   endfunction
 
-  // An upset while an experiment runs, in a node it has not entered yet (or in the weight of a
-  // later node's symbol, or in the alphabet): the path up to now is the same, so predicting the
-  // experiment again from its start gives the verdict it must now end in.
+  // An upset of a bank entry while an experiment runs, landing after the entry cycle of the node
+  // the experiment is at (step position step_index). The walker read the weights, the alphabet,
+  // this node's slots and its successors' headers before it: the experiment goes on with those
+  // copies, and only the reads of later entry cycles see the upset (doc/spec.rst, "walker",
+  // successor prefetch). Predicting the experiment again from its start gives its verdict.
   task automatic upset_midrun(input upset_kind_t kind, input int bk, input int index,
                               input int resp, input int which);
-    upset(kind, bk, index, resp, which);
-    be_from_step = step_index + 1;
+    upset_t up;
+    up = '{kind: kind, bk: bk, index: index, resp: resp, which: which};
+    apply_upset(up);
+    upsets_done.push_back(up);
+    upset_count++;
+    mid_upsets.push_back('{up: up, pos: step_index, shown: 1'b1});
     ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
-    be_from_step = 0;
+  endtask
+
+  // Deposits into the walker's own registers (single-bit upsets, a test stimulus). Call at a
+  // falling edge; the register holds the flipped bit from then on.
+  typedef enum int {
+    DC_KIND,     // candidate slot fields: a fault the accept cycle finds when it is selected
+    DC_VALUE,
+    DC_BR_PAR,
+    DC_USED,     // candidate header fields: found when the child is entered or in its CHECK
+    DC_SYNC,
+    DC_HDR_PAR
+  } cand_field_t;
+
+  int deposit_count;
+
+  task automatic deposit_cand(input int resp, input cand_field_t field, input int bit_index = 0);
+    case (field)
+      DC_KIND: dut.cand_kind[resp][bit_index] = ~dut.cand_kind[resp][bit_index];
+      DC_VALUE: dut.cand_value[resp][bit_index] = ~dut.cand_value[resp][bit_index];
+      DC_BR_PAR: dut.cand_br_par[resp] = ~dut.cand_br_par[resp];
+      DC_USED: dut.cand_used[resp] = ~dut.cand_used[resp];
+      DC_SYNC: dut.cand_sync[resp] = ~dut.cand_sync[resp];
+      default: dut.cand_hdr_par[resp] = ~dut.cand_hdr_par[resp];
+    endcase
+    dut.u_walker_chk.cand_upset_count++;  // tells the checker this change is no load
+    deposit_count++;
+    cand_dep_mask |= 1 << resp;
+    if (field inside {DC_KIND, DC_VALUE, DC_BR_PAR}) begin
+      if (!dep_slot.exists(step_index)) dep_slot[step_index] = 0;
+      dep_slot[step_index] |= 1 << resp;
+    end else begin
+      if (!dep_hdr.exists(step_index)) dep_hdr[step_index] = 0;
+      dep_hdr[step_index] |= 1 << resp;
+      if (field == DC_USED) begin
+        if (!dep_used.exists(step_index)) dep_used[step_index] = 0;
+        dep_used[step_index] |= 1 << resp;
+      end
+    end
+    ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
+  endtask
+
+  // sym >= 0: a bit of that symbol's weight copy (bit_index < 0: its parity bit); sym < 0: the
+  // alphabet copy (bit_index < 0: its parity bit). The experiment ends at the end of this cycle.
+  task automatic deposit_copy(input int sym, input int bit_index);
+    if (sym >= 0) begin
+      if (bit_index < 0) dut.wcopy_par[sym] = ~dut.wcopy_par[sym];
+      else dut.wcopy[sym][bit_index] = ~dut.wcopy[sym][bit_index];
+    end else begin
+      if (bit_index < 0) dut.ycopy_par = ~dut.ycopy_par;
+      else dut.ycopy[bit_index] = ~dut.ycopy[bit_index];
+    end
+    dut.u_walker_chk.copy_upset_count++;
+    deposit_count++;
+    copy_end_req = 1'b1;
   endtask
 
   // ================================================================ tests
@@ -2942,6 +3420,15 @@ module tb_walker #(
     swap_req = 1'b0;
     active_q = 1'b0;
     vs.ready = 1'b0;
+    wp.active = 1'b0;
+    wp.start = 1'b0;
+    wp.count = '0;
+    cw.run_periodic = 1'b0;
+    periodic_test = 1'b0;
+    active_seen = 1'b0;
+    per_dc_until = -1;
+    cap_step = -1;
+    copy_end_req = 1'b0;
     plan_random = 1'b0;
     dir_jitter = 1'b0;
     p_stray = 0;
