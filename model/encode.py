@@ -5,7 +5,31 @@ from .trees import CHILD, LEAF, NONE
 # Opcodes; 0xF is a page of sub-commands selected by [27:24].
 NOP, CLEAR, SET_WEIGHT, SET_YALPHA, WR_NODE, WR_BRANCH, SET_BUDGET = range(7)
 SET_LIN_ROW, SET_LIN, VALIDATE, SWAP, RUN, ABORT, STATUS, READ, EXT = range(7, 16)
-SUB_CLEAR_FAIL, SUB_LIN_TEST = 0, 1
+SUB_CLEAR_FAIL, SUB_LIN_TEST, SUB_TRACE_MODE, SUB_IRQ_MASK, SUB_IRQ_CLEAR, SUB_SET_PERIOD, \
+    SUB_READ_EXT = range(7)
+SUBS_DEFINED = range(7)  # sub-opcodes 7..15 are unknown (UNKNOWN_OP)
+
+# Trace modes (TRACE_MODE [1:0])
+TR_OFF, TR_FIRST_FAIL, TR_LAST_FAIL, TR_ALL = range(4)
+TRACE_MODE_NAMES = ("OFF", "FIRST_FAIL", "LAST_FAIL", "ALL")
+
+# READ_EXT items ([23:20]) and their extended reports (type 01, [29:28] = 01, [27:24] item)
+XI_TRACE_HDR, XI_TRACE_VERDICT, XI_TRACE_ENTRY, XI_IRQ, XI_PERIOD, XI_PER_DONE, XI_PER_FAILED, \
+    XI_PER_OVERRUN, XI_STATE2 = range(9)
+XITEM_NAMES = ("TRACE_HDR", "TRACE_VERDICT", "TRACE_ENTRY", "IRQ", "PERIOD", "PER_DONE",
+               "PER_FAILED", "PER_OVERRUN", "STATE2")
+
+# Interrupt sources (bit per source, doc/spec.rst "irq_ctl")
+IRQ_VERDICT, IRQ_BANK_ERROR, IRQ_LIN_ALARM, IRQ_PERIOD_FAIL, IRQ_OVERRUN, IRQ_TRACE, IRQ_ERROR, \
+    IRQ_VALIDATE_DONE, IRQ_RUN_DONE = range(9)
+IRQ_N = 9
+IRQ_NAMES = ("VERDICT", "BANK_ERROR", "LIN_ALARM", "PERIOD_FAIL", "OVERRUN", "TRACE", "ERROR",
+             "VALIDATE_DONE", "RUN_DONE")
+
+# Periodic check
+PERIOD_MIN = 64
+PERIOD_RESET = (1 << 24) - 1
+COUNTER_MAX = (1 << 24) - 1
 
 # READ items ([23:21])
 RD_LIN_K, RD_NODE, RD_BRANCH, RD_WEIGHT, RD_YALPHA, RD_BUDGET, RD_ROW_STAGED, RD_ROW_ACTIVE = (
@@ -24,9 +48,9 @@ STATUS_NAMES = ("OK", "NO_MATCH", "ILLEGAL_Y", "TIMEOUT", "BUDGET", "LIN_MISMATC
                 "BANK_ERROR", "SUMMARY")
 
 # Error reasons
-UNKNOWN_OP, RANGE, ACTIVE_BANK, NOT_VALIDATED, BUSY, NO_TREE, NOT_ARMED = range(1, 8)
+UNKNOWN_OP, RANGE, ACTIVE_BANK, NOT_VALIDATED, BUSY, NO_TREE, NOT_ARMED, PERIODIC = range(1, 9)
 ERROR_NAMES = ("?", "UNKNOWN_OP", "RANGE", "ACTIVE_BANK", "NOT_VALIDATED", "BUSY", "NO_TREE",
-               "NOT_ARMED")
+               "NOT_ARMED", "PERIODIC")
 
 # VALIDATE fail reasons
 BAD_SYMBOL, BAD_CHILD, NO_ROOT, OVER_BUDGET, PARITY, TABLE_PARITY = range(1, 7)
@@ -96,8 +120,10 @@ def swap():
     return _word(SWAP)
 
 
-def run(count, quiet=False):
-    return _word(RUN, 0, (int(quiet) << 12) | count)
+def run(count, quiet=False, periodic=False, stop=False):
+    """RUN n; with periodic the periodic in-field check (quiet implied), stop ends it after its
+    first failing period."""
+    return _word(RUN, 0, (int(stop) << 14) | (int(periodic) << 13) | (int(quiet) << 12) | count)
 
 
 def abort():
@@ -120,6 +146,32 @@ def clear_fail():
 
 def lin_test(bits):
     return _word(EXT, 0, (SUB_LIN_TEST << 24) | bits)
+
+
+def trace_mode(mode):
+    return _word(EXT, 0, (SUB_TRACE_MODE << 24) | mode)
+
+
+def irq_mask(mask):
+    return _word(EXT, 0, (SUB_IRQ_MASK << 24) | mask)
+
+
+def irq_clear(bits):
+    return _word(EXT, 0, (SUB_IRQ_CLEAR << 24) | bits)
+
+
+def set_period(period):
+    return _word(EXT, 0, (SUB_SET_PERIOD << 24) | period)
+
+
+def read_ext(item, index=0):
+    """READ_EXT: [23:20] item, [4:0] index (TRACE_ENTRY)."""
+    return _word(EXT, 0, (SUB_READ_EXT << 24) | (item << 20) | index)
+
+
+def ext_sub(opcode_sub):
+    """An opcode-0xF word with the given sub-opcode and no fields (UNKNOWN_OP for 7..15)."""
+    return _word(EXT, 0, opcode_sub << 24)
 
 
 def tree_words(tree, bank, clear_first=True):
@@ -166,6 +218,71 @@ def lin_verdict(sample, bits, injected=False):
 def error(reason, opcode, sub=0):
     """Error word: type 01, [27:24] reason, [23:20] opcode, [19:16] sub-opcode (0xF only)."""
     return (1 << 30) | (reason << 24) | (opcode << 20) | ((sub if opcode == EXT else 0) << 16)
+
+
+def ext_report(item, payload):
+    """Extended report (READ_EXT): type 01, [29:28] = 01, [27:24] item, [23:0] payload."""
+    assert 0 <= payload < (1 << 24)
+    return (1 << 30) | (1 << 28) | (item << 24) | payload
+
+
+def ext_trace_hdr(mode, kept=False, frozen=False, seq=0, status_code=0, index=0, length=0):
+    """TRACE_HDR: 23:22 mode, 21 kept, 20 frozen, 19:18 seq, 17:15 status, 14:7 index,
+    5:0 length. With nothing kept every other field is 0, the mode too (STATE2 shows the
+    mode always)."""
+    if not kept:
+        mode, frozen, seq, status_code, index, length = 0, False, 0, 0, 0, 0
+    return ext_report(XI_TRACE_HDR, (mode << 22) | (int(kept) << 21) | (int(frozen) << 20)
+                      | (seq << 18) | (status_code << 15) | (index << 7) | length)
+
+
+def ext_trace_verdict(kept=False, leaf=0, seq=0, weight_sum=0):
+    """TRACE_VERDICT: 23:16 leaf, 15:14 seq, 12:0 weight_sum."""
+    if not kept:
+        leaf, seq, weight_sum = 0, 0, 0
+    return ext_report(XI_TRACE_VERDICT, (leaf << 16) | (seq << 14) | weight_sum)
+
+
+def ext_trace_entry(index, kept=False, seq=0, entry=None):
+    """TRACE_ENTRY: 23:22 seq, 21 valid, 20:16 node, 14:10 index, 8 has_y, 7:4 y, 3:0 x. entry
+    is (node, x, y, has_y), or None for an index at or above the kept trace's length."""
+    if not kept:
+        seq = 0
+    valid = kept and entry is not None
+    node, symbol, response, has_y = entry if valid else (0, 0, 0, False)
+    if not has_y:
+        response = 0
+    return ext_report(XI_TRACE_ENTRY, (seq << 22) | (int(valid) << 21) | (node << 16)
+                      | (index << 10) | (int(has_y) << 8) | (response << 4) | symbol)
+
+
+def ext_irq(status_bits, mask, irq=None):
+    """IRQ: 23 irq, 20:12 mask, 8:0 status."""
+    if irq is None:
+        irq = bool(status_bits & mask)
+    return ext_report(XI_IRQ, (int(irq) << 23) | (mask << 12) | status_bits)
+
+
+def ext_value(item, value):
+    """PERIOD, PER_DONE, PER_FAILED, PER_OVERRUN: 23:0 value."""
+    assert item in (XI_PERIOD, XI_PER_DONE, XI_PER_FAILED, XI_PER_OVERRUN)
+    return ext_report(item, min(value, COUNTER_MAX))
+
+
+def ext_state2(active=False, pending=False, stop=False, mode=0, kept=False, frozen=False,
+               recording=False, count=0):
+    """STATE2: 23 active, 22 pending, 21 stop, 20:19 trace mode, 18 kept, 17 frozen,
+    16 recording, 7:0 count."""
+    return ext_report(XI_STATE2, (int(active) << 23) | (int(pending) << 22) | (int(stop) << 21)
+                      | (mode << 19) | (int(kept) << 18) | (int(frozen) << 17)
+                      | (int(recording) << 16) | count)
+
+
+def decode_ext(word):
+    """(item, payload) of an extended report, None for any other word."""
+    if word >> 30 != 1 or (word >> 28) & 3 != 1:
+        return None
+    return (word >> 24) & 0xF, word & 0xFFFFFF
 
 
 def validate_report(passed, bank, recheck=False, reason=0, node=0, weight=0):
@@ -246,6 +363,9 @@ def describe(word):
                     f"first={STATUS_NAMES[fstat] if non_ok else '-'} leaf={fleaf}")
         field = "leaf" if code == OK else "node"
         return f"{STATUS_NAMES[code]} {field}={leaf} sum={weight_sum} steps={steps}"
+    if kind == 1 and (word >> 28) & 3 == 1:
+        item, payload = decode_ext(word)
+        return f"EXT {XITEM_NAMES[item] if item < len(XITEM_NAMES) else item} {payload:06x}"
     if kind == 1:
         reason = (word >> 24) & 0xF
         opcode, sub = (word >> 20) & 0xF, (word >> 16) & 0xF

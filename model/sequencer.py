@@ -1,12 +1,16 @@
-"""Behavioural model of the twig-seq sequencer (doc/spec.rst): command decoding and error policy,
-the two tree banks with their parity bits and the swap at the experiment boundary, the validator
-(shadow pass and active re-check), the walker with its verdicts, parity checks, quiet RUN and
-SUMMARY, the fail output, READ and STATUS. It is not cycle accurate: it gives the result words a
-host sees, for scenarios whose outcome does not depend on exact cycle timing."""
+"""Behavioural model of the twig-seq sequencer (doc/spec.rst, version 2.0): command decoding and
+error policy, the two tree banks with their parity bits and the swap at the experiment boundary,
+the validator (shadow pass and active re-check), the walker with its verdicts, parity checks
+(the checked copies of the weights and the alphabet taken at experiment start), quiet RUN and
+SUMMARY, the fail output, READ and STATUS; the failure trace, the interrupt status and the
+periodic check with its counters, and READ_EXT. It is not cycle accurate: it gives the result
+words a host sees, for scenarios whose outcome does not depend on exact cycle timing (a periodic
+check advances one period's RUN at a time, when the caller says a period starts)."""
 
 from dataclasses import dataclass
 
 from . import encode as enc
+from .trace import TraceBuf, experiment_trace
 from .trees import CHILD, LEAF, NONE
 
 
@@ -119,11 +123,16 @@ class Bank:
         return parity(self.yalpha, self.ya_par) == 0
 
     def entered_ok(self, node):
-        """The walker's check in the first cycle a node is entered: header, every branch slot,
-        the weight of its symbol and the output alphabet."""
-        return (self.hdr_ok(node) and all(self.branch_ok(node, r)
-                                          for r in range(self.params.branches))
-                and self.weight_ok(self.x[node]) and self.yalpha_ok())
+        """The walker's check in the first cycle a node is entered: header and every branch
+        slot (the weights and the alphabet are checked from the walker's copies)."""
+        return self.hdr_ok(node) and all(self.branch_ok(node, r)
+                                         for r in range(self.params.branches))
+
+    def copies_ok(self):
+        """The checked copies taken at experiment start: every symbol weight (also of a symbol
+        no node uses) and the output alphabet."""
+        return (all(self.weight_ok(x) for x in range(2**self.params.X_W))
+                and self.yalpha_ok())
 
     # ---------------------------------------------------------------- upsets
     def upset(self, array, indices, bit):
@@ -227,8 +236,19 @@ class Sequencer:
         self.bank_error = False
         self.repeats = 0
         self.current = None  # verdict of the running experiment
+        self.current_steps = []
         self.quiet = False
         self.completed, self.non_ok, self.first_non_ok = 0, 0, (0, 0)
+        self.index = 0  # of the running experiment in its RUN
+        self.trace = TraceBuf()
+        self.irq_status, self.irq_mask = 0, 0
+        # Periodic check (period_tmr).
+        self.period = enc.PERIOD_RESET
+        self.per_active = False
+        self.per_run = False  # the RUN in progress is a period's
+        self.per_count, self.per_stop = 0, False
+        self.per_done, self.per_failed, self.per_overruns = 0, 0, 0
+        self.aborted = False  # ABORT during the running RUN
 
     @property
     def busy(self):
@@ -240,31 +260,39 @@ class Sequencer:
         self.bank_error = True
         return enc.verdict(enc.BANK_ERROR, node, total, steps)
 
-    def _decided(self, bank, node, verdict, total, steps, check_weight):
-        """A node decided on but not entered: one CHECK cycle on its header (and the weight
-        compared, for BUDGET) turns the verdict into BANK_ERROR at that node on a fault."""
-        fault = not bank.hdr_ok(node) or (check_weight and not bank.weight_ok(bank.x[node]))
+    def _decided(self, bank, node, verdict, total, steps, copies_ok):
+        """A node decided on but not entered: one CHECK cycle on its header (from the start
+        read or the candidate) and the copies turns the verdict into BANK_ERROR at that node on
+        a fault."""
+        fault = not bank.hdr_ok(node) or not copies_ok
         return self._bank_error(bank, node, total, steps) if fault else verdict
 
     def _experiment(self):
-        """One experiment on the active bank with the budget in force, against the target."""
+        """One experiment on the active bank with the budget in force, against the target.
+        Returns its verdict word; its steps (node, x, y, has_y) go to self.current_steps."""
         p, bank, budget = self.params, self.banks[self.active], self.budget
         node, total, steps, parent = 0, 0, 0, 0
+        trace = self.current_steps = []
+        # The weights and the alphabet are latched at start and used only from these copies;
+        # a fault in them ends the experiment in its first cycle, at the root.
+        copies_ok = bank.copies_ok()
+        weights, yalpha = list(bank.weights), bank.yalpha
         while True:
             # Deciding on `node` (the root, or a child named by the parent's branch).
             if not bank.used[node]:
                 return self._decided(bank, node, enc.verdict(enc.NO_MATCH, parent, total, steps),
-                                     total, steps, False)
-            weight = bank.weights[bank.x[node]]
+                                     total, steps, copies_ok)
+            weight = weights[bank.x[node]]
             if total + weight > budget:
                 return self._decided(bank, node, enc.verdict(enc.BUDGET, node, total, steps),
-                                     total, steps, True)
-            if not bank.entered_ok(node):
+                                     total, steps, copies_ok)
+            if not bank.entered_ok(node) or not copies_ok:
                 # BANK_ERROR at the end of the node's first cycle; x counts if taken then, and
                 # its response (if any) comes while no experiment waits: stray.
                 if self.target.takes_first_cycle():
                     outcome = self.target.apply(bank.x[node], p.TIMEOUT_CYC)
                     total, steps = total + weight, steps + 1
+                    trace.append((node, bank.x[node], 0, False))
                     if outcome != "mute":
                         self.stray += 1
                 return self._bank_error(bank, node, total, steps)
@@ -273,12 +301,15 @@ class Sequencer:
                 return enc.verdict(enc.TIMEOUT, node, total, steps)
             total, steps = total + weight, steps + 1
             if outcome == "mute":
+                trace.append((node, bank.x[node], 0, False))
                 return enc.verdict(enc.TIMEOUT, node, total, steps)
             kind_of_response, response = outcome
             if kind_of_response == "late":
                 self.stray += 1
+                trace.append((node, bank.x[node], 0, False))
                 return enc.verdict(enc.TIMEOUT, node, total, steps)
-            if not bank.yalpha >> response & 1:
+            trace.append((node, bank.x[node], response, True))
+            if not yalpha >> response & 1:
                 return enc.verdict(enc.ILLEGAL_Y, node, total, steps)
             kind = bank.kind[node][0 if bank.sync[node] else response]
             value = bank.value[node][0 if bank.sync[node] else response]
@@ -293,28 +324,59 @@ class Sequencer:
     def _snapshot(self):
         t = self.target
         return (t.state, t.mute, t.illegal, self.stray, self.fail, self.bank_error,
-                [bank.validated for bank in self.banks])
+                self.irq_status, [bank.validated for bank in self.banks])
 
     def redo_current(self):
         """Computes the running experiment again from its start, for an upset deposited after
-        it started but before it reached the upset entry."""
+        it started but before it reached the upset entry (a node's header before its parent's
+        entry cycle, a branch slot before its node's; never a weight or the alphabet, which the
+        walker copied at start)."""
         assert self.busy
         t = self.target
-        t.state, t.mute, t.illegal, self.stray, self.fail, self.bank_error, flags = self._saved
+        (t.state, t.mute, t.illegal, self.stray, self.fail, self.bank_error, self.irq_status,
+         flags) = self._saved
         for bank, flag in zip(self.banks, flags):
             bank.validated = flag
+        self.index -= 1
         self._start()
+
+    def irq_event(self, source):
+        """An interrupt event (the bench's lin_alarm rise comes in from the caller)."""
+        self.irq_status |= 1 << source
 
     def _start(self):
         self._saved = self._snapshot()
+        self.index += 1
         self.current = self._experiment()
         if self.current >> 27 & 7 != enc.OK:
             self.fail = True
+            self.irq_event(enc.IRQ_VERDICT)
+            if self.current >> 27 & 7 == enc.BANK_ERROR:
+                self.irq_event(enc.IRQ_BANK_ERROR)
 
-    def _finish_run(self):
-        if self.quiet:
-            self.verdicts.append((self.run_number, enc.summary(
-                self.completed, self.non_ok, *self.first_non_ok)))
+    def _finish_run(self, cut):
+        """The RUN's end: its SUMMARY (quiet), the periodic check's bookkeeping, RUN_DONE."""
+        failed = self.non_ok > 0
+        if self.per_run:
+            last = cut or self.aborted or not self.per_active
+            if failed or last:
+                self.verdicts.append((self.run_number, enc.summary(
+                    self.completed, self.non_ok, *self.first_non_ok)))
+            self.per_done += 1
+            if failed:
+                self.per_failed += 1
+                self.irq_event(enc.IRQ_PERIOD_FAIL)
+            if cut or (failed and self.per_stop):
+                self.per_active = False
+            self.per_run = False
+            if not self.per_active:
+                self.irq_event(enc.IRQ_RUN_DONE)
+        else:
+            if self.quiet:
+                self.verdicts.append((self.run_number, enc.summary(
+                    self.completed, self.non_ok, *self.first_non_ok)))
+            self.irq_event(enc.IRQ_RUN_DONE)
+        self.aborted = False
 
     def advance(self):
         """The running experiment's verdict is made (and, if shown, taken); a pending repeat
@@ -330,12 +392,15 @@ class Sequencer:
             self.non_ok += 1
         if not self.quiet or status_code != enc.OK:
             self.verdicts.append((self.run_number, word))
+        if self.trace.experiment_end(experiment_trace(self.current_steps, word, self.index)):
+            self.irq_event(enc.IRQ_TRACE)
         if self.repeats > 0 and self.banks[self.active].validated:
             self.repeats -= 1
             self._start()
         else:
+            cut = self.repeats > 0
             self.repeats = 0
-            self._finish_run()
+            self._finish_run(cut)
 
     def drain(self):
         """Runs the current RUN to its end."""
@@ -413,14 +478,29 @@ class Sequencer:
             return True
         if opcode == enc.EXT and field(24, 4) == enc.SUB_LIN_TEST:
             return field(0, 8) != 0 and field(0, 8) >> p.L == 0
+        if opcode == enc.EXT and field(24, 4) in (enc.SUB_IRQ_MASK, enc.SUB_IRQ_CLEAR):
+            return field(0, 16) >> enc.IRQ_N == 0
+        if opcode == enc.EXT and field(24, 4) == enc.SUB_SET_PERIOD:
+            return field(0, 24) >= enc.PERIOD_MIN
+        if opcode == enc.EXT and field(24, 4) == enc.SUB_READ_EXT:
+            item = field(20, 4)
+            return item <= enc.XI_STATE2 and not (item == enc.XI_TRACE_ENTRY
+                                                  and field(0, 5) >= p.NODES)
         return True
 
     def command(self, word):
         """Takes one command word; returns the list of cmd_rx result words it produces."""
+        replies = self._command(word)
+        for reply in replies:
+            if reply >> 30 == 1 and (reply >> 28) & 3 == 0:
+                self.irq_event(enc.IRQ_ERROR)
+        return replies
+
+    def _command(self, word):
         opcode = word >> 28
         sub = word >> 24 & 0xF
         bank_index = word >> 27 & 1
-        if opcode == enc.EXT and sub not in (enc.SUB_CLEAR_FAIL, enc.SUB_LIN_TEST):
+        if opcode == enc.EXT and sub not in enc.SUBS_DEFINED:
             return [enc.error(enc.UNKNOWN_OP, opcode, sub)]
         if not self._range_ok(opcode, word):
             return [enc.error(enc.RANGE, opcode, sub)]
@@ -448,17 +528,28 @@ class Sequencer:
             else:
                 self.active = 1 - self.active
         elif opcode == enc.RUN:
+            if self.per_active:
+                return [enc.error(enc.PERIODIC, opcode)]
             if self.busy:
                 return [enc.error(enc.BUSY, opcode)]
             if not self.banks[self.active].validated:
                 return [enc.error(enc.NO_TREE, opcode)]
-            self.run_number += 1
-            self.repeats = (word & 0xFF) - 1
-            self.quiet = bool(word >> 12 & 1)
-            self.completed, self.non_ok, self.first_non_ok = 0, 0, (0, 0)
-            self._start()
+            periodic = bool(word >> 13 & 1)
+            if periodic:
+                self.per_active, self.per_count = True, word & 0xFF
+                self.per_stop = bool(word >> 14 & 1)
+            self._begin_run(word & 0xFF, periodic or bool(word >> 12 & 1), periodic)
         elif opcode == enc.ABORT:
             self.repeats = 0
+            if self.busy:
+                self.aborted = True
+            if self.per_active:
+                self.per_active = False
+                if not self.busy:
+                    # The end word of the check: an all-zero SUMMARY, no period's RUN.
+                    self.run_number += 1
+                    self.verdicts.append((self.run_number, enc.summary(0, 0)))
+                    self.irq_event(enc.IRQ_RUN_DONE)
         elif opcode == enc.STATUS:
             if self.busy:
                 raise ValueError("STATUS during a RUN depends on timing; drain first")
@@ -473,7 +564,70 @@ class Sequencer:
             if self.lin_k == 0:
                 return [enc.error(enc.NOT_ARMED, opcode, sub)]
             self.inj_armed, self.inj_bits = True, word & 0xFF
+        elif opcode == enc.EXT and sub == enc.SUB_TRACE_MODE:
+            if self.busy:
+                raise ValueError("TRACE_MODE during a RUN depends on timing; drain first")
+            self.trace.set_mode(word & 3)
+        elif opcode == enc.EXT and sub == enc.SUB_IRQ_MASK:
+            self.irq_mask = word & 0x1FF
+        elif opcode == enc.EXT and sub == enc.SUB_IRQ_CLEAR:
+            self.irq_status &= ~(word & 0x1FF)
+        elif opcode == enc.EXT and sub == enc.SUB_SET_PERIOD:
+            self.period = word & 0xFFFFFF
+        elif opcode == enc.EXT and sub == enc.SUB_READ_EXT:
+            return [self.read_ext(word >> 20 & 0xF, word & 0x1F)]
         return []
+
+    # ---------------------------------------------------------------- periodic check
+    def _begin_run(self, count, quiet, periodic):
+        self.run_number += 1
+        self.repeats = count - 1
+        self.quiet = quiet
+        self.per_run = periodic
+        self.completed, self.non_ok, self.first_non_ok = 0, 0, (0, 0)
+        self.index = 0
+        self.aborted = False
+        if not self.banks[self.active].validated:
+            # A period's start on a bank that lost its validation: cancelled at once.
+            self.repeats = 0
+            self._finish_run(True)
+            return
+        self._start()
+
+    def period_start(self):
+        """A period start of the active check: its RUN begins (the previous one has ended)."""
+        assert self.per_active and not self.busy
+        self._begin_run(self.per_count, True, True)
+
+    def overrun(self):
+        """A period start that found the previous RUN still going or a start pending."""
+        assert self.per_active
+        self.per_overruns += 1
+        self.irq_event(enc.IRQ_OVERRUN)
+
+    def read_ext(self, item, index=0):
+        trace = self.trace
+        if item == enc.XI_TRACE_HDR:
+            return trace.header_word()
+        if item == enc.XI_TRACE_VERDICT:
+            return trace.verdict_word()
+        if item == enc.XI_TRACE_ENTRY:
+            return trace.entry_word(index)
+        if item == enc.XI_IRQ:
+            return enc.ext_irq(self.irq_status, self.irq_mask)
+        if item == enc.XI_PERIOD:
+            return enc.ext_value(item, self.period)
+        if item == enc.XI_PER_DONE:
+            return enc.ext_value(item, self.per_done)
+        if item == enc.XI_PER_FAILED:
+            return enc.ext_value(item, self.per_failed)
+        if item == enc.XI_PER_OVERRUN:
+            return enc.ext_value(item, self.per_overruns)
+        if self.busy:
+            raise ValueError("STATE2 during a RUN depends on timing; drain first")
+        return enc.ext_state2(self.per_active, False, self.per_active and self.per_stop,
+                              trace.mode, trace.kept is not None, trace.frozen, False,
+                              self.per_count if self.per_active else 0)
 
     def _swap_at_boundary(self):
         """SWAP while a RUN goes on: the running experiment ends on the old bank, the pointer
@@ -489,10 +643,12 @@ class Sequencer:
         bank_index = self.active if recheck else 1 - self.active
         bank = self.banks[bank_index]
         passed, reason, node, weight = self._validate(bank)
+        self.irq_event(enc.IRQ_VALIDATE_DONE)
         if not passed:
             bank.validated = False
             if reason in (enc.PARITY, enc.TABLE_PARITY):
                 self.bank_error = True
+                self.irq_event(enc.IRQ_BANK_ERROR)
         elif not recheck:
             bank.validated = True
         return enc.validate_report(passed, bank_index, recheck, reason, node, weight)

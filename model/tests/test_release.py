@@ -71,7 +71,9 @@ def test_writes_store_even_parity_and_reset_state_is_good():
     ("branch_kind", (1, 0), 0, enc.verdict(enc.BANK_ERROR, 1, 3, 2)),
     ("branch_value", (0, 1), 2, enc.verdict(enc.BANK_ERROR, 0, 1, 1)),  # a slot not taken
     ("branch_par", (3, 3), 0, enc.verdict(enc.BANK_ERROR, 3, 6, 3)),
-    ("sym_weight", (1,), 0, enc.verdict(enc.BANK_ERROR, 1, 4, 2)),  # stored weight 3 counted
+    # the checked copy of the weights fails at start: BANK_ERROR at the root in its first cycle
+    # (since 2.0; 1.0 entered node 1 and counted the stored weight 3)
+    ("sym_weight", (1,), 0, enc.verdict(enc.BANK_ERROR, 0, 1, 1)),
     ("sym_weight_par", (0,), 0, enc.verdict(enc.BANK_ERROR, 0, 1, 1)),
     ("yalpha", (), 3, enc.verdict(enc.BANK_ERROR, 0, 1, 1)),
     ("yalpha_par", (), 0, enc.verdict(enc.BANK_ERROR, 0, 1, 1)),
@@ -95,8 +97,8 @@ def test_bank_error_with_x_not_taken_and_over_budget_weight():
     assert run(seq) == [enc.verdict(enc.BANK_ERROR, 0, 0, 0)]  # x withdrawn
     seq = loaded()
     seq.command(enc.set_budget(10))
-    seq.upset("sym_weight", seq.active, (2,), 3)  # 3 -> 11: over the budget at node 3
-    assert run(seq) == [enc.verdict(enc.BANK_ERROR, 3, 3, 2)]
+    seq.upset("sym_weight", seq.active, (2,), 3)  # 3 -> 11: the copy fails at the root (2.0)
+    assert run(seq) == [enc.verdict(enc.BANK_ERROR, 0, 1, 1)]
     seq = loaded()
     seq.target.xstall = 30
     seq.upset("yalpha", seq.active, (), 0)
@@ -107,9 +109,15 @@ def test_bank_error_with_x_not_taken_and_over_budget_weight():
 def test_upsets_nobody_uses_give_no_bank_error():
     seq = loaded()
     seq.upset("node_sym", seq.active, (2,), 1)
-    seq.upset("sym_weight", seq.active, (3,), 0)
     seq.upset("node_used", 1 - seq.active, (4,), 0)
     assert run(seq, 4) == [OK_WORD] * 4 and not seq.fail and not seq.bank_error
+
+
+def test_weight_of_a_symbol_nobody_uses_is_a_bank_error():
+    # 2.0: every weight of the checked copy counts, the table is corrupt (1.0: no error).
+    seq = loaded()
+    seq.upset("sym_weight", seq.active, (3,), 0)
+    assert run(seq, 4) == [enc.verdict(enc.BANK_ERROR, 0, 1, 1)] and seq.bank_error
 
 
 def test_upset_during_a_run_redone():
@@ -317,7 +325,8 @@ def test_fail_and_status_bits():
 
 def test_ext_page_and_lin_test_errors():
     seq = Sequencer()
-    assert seq.command(0xF2000000) == [enc.error(enc.UNKNOWN_OP, enc.EXT, 2)]
+    assert seq.command(0xF7000000) == [enc.error(enc.UNKNOWN_OP, enc.EXT, 7)]
+    assert seq.command(0xF2000000) == []  # TRACE_MODE OFF since 2.0 (UNKNOWN_OP in 1.0)
     assert seq.command(0xFF123456) == [enc.error(enc.UNKNOWN_OP, enc.EXT, 0xF)]
     assert seq.command(enc.lin_test(0)) == [enc.error(enc.RANGE, enc.EXT, 1)]
     assert seq.command(enc.lin_test(4)) == [enc.error(enc.RANGE, enc.EXT, 1)]

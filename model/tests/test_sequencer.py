@@ -137,7 +137,7 @@ def test_validator_faults():
 def test_error_precedence_and_no_effect():
     seq = Sequencer()
     assert seq.command(enc.run(1)) == [enc.error(enc.NO_TREE, enc.RUN)]
-    assert seq.command(0xF2000000) == [enc.error(enc.UNKNOWN_OP, 0xF, 2)]
+    assert seq.command(0xF7000000) == [enc.error(enc.UNKNOWN_OP, 0xF, 7)]
     assert seq.command(enc.set_weight(enc.BANK_A, 4, 1)) == [enc.error(enc.RANGE, enc.SET_WEIGHT)]
     assert seq.command(enc.set_weight(enc.BANK_A, 0, 1)) == [enc.error(enc.ACTIVE_BANK, enc.SET_WEIGHT)]
     assert seq.banks[0].weights == [0, 0, 0, 0]
