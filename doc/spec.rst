@@ -784,11 +784,15 @@ checks the parity of the symbol weights and the output alphabet
 
 Then node 0 must be used (NO_ROOT) and h(0) must not exceed the budget
 (OVER_BUDGET). The first fault found, in the order of the pass, ends the
-pass. ``done`` follows within NODES+3 cycles of ``start`` (NODES+2 in 1.0:
-the heaviest-path compare with the budget has its own pipeline stage since
-2.0, as the sum, the forwarding and the compare did not fit one 10 ns
-cycle). At ``done`` the
-validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
+pass. ``done`` follows within NODES+4 cycles of ``start`` (NODES+2 in 1.0).
+Since 2.0 the pass has five stages: fetch, look-up (the checks and the
+stored h of each child), maximum over the branches, sum, and the compare
+of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
+next node's look-up and the compare shared one cycle, which does not fit
+10 ns. A child whose h is not stored yet (the node one or two above, still
+in the pipeline) is flagged in the look-up and takes the sum registered in
+the cycle before, so no sum is forwarded through a maximum or an adder.
+At ``done`` the validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
 checked (see tree_bank for what a pass or a fail does to the flag). cmd_rx
 stalls commands during the pass, so no write reaches the bank under it; a
 re-check of the active bank runs beside the walker, on its own read port.
@@ -1404,8 +1408,8 @@ driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input;
 
 No timing exception is set. Every path over the clock is pipelined in the
 RTL, never relaxed: in 2.0 the walker's response-accept path lost its bank
-read (successor prefetch), the validator's budget compare got its own stage
-(VALIDATE one cycle longer), and cmd_rx's payload registers no longer wait
+read (successor prefetch), the validator's maximum and budget compare got
+their own stages (VALIDATE two cycles longer), and cmd_rx's payload registers no longer wait
 for the command checks.
 
 Invariants

@@ -24,18 +24,19 @@ module validator
 
   // Pipeline, one node per stage per cycle:
   //   fetch   read the node's entry from the bank (fetch_node), register it;
-  //   look-up check symbol and children, look up the stored path weights of the children and
-  //           register the heaviest of them;
+  //   look-up check symbol and children, look up the stored path weight of each child;
+  //   max     the heaviest child path;
   //   sum     own weight plus the heaviest child, store it;
   //   budget  the root's heaviest path against the budget.
-  // A node's children all have larger indices, so they have left the sum stage before the node
-  // is looked up, except the node just above it, which is in the sum stage in the same cycle. Its
-  // sum is not forwarded into the look-up (that would chain the sum's maximum and add into the
-  // next node's maximum): the look-up only flags the branch, and the sum stage of the node below
-  // takes the registered sum of the node above as one more candidate. Faults are found in the
-  // look-up stage, in pass order; only the budget check waits for the sum. A full pass gives done
-  // NODES+3 cycles after start. The symbol weights and the output alphabet are checked in the
-  // cycle of start, ahead of every node.
+  // A node's children all have larger indices. When a node is looked up, every child at least
+  // three above it has been summed and stored; the node just above it is in the max stage and
+  // the one two above in the sum stage, so their sums are not stored yet. The look-up flags a
+  // branch naming either, and the registered sum of the node summed in the cycle before
+  // (last_sum) stands in for it: in the max stage for the node two above, in the sum stage for
+  // the node just above. No stage chains a maximum into an add or a compare of another. Faults
+  // are found in the look-up stage, in pass order; only the budget check waits for the sum. A
+  // full pass gives done NODES+4 cycles after start. The symbol weights and the output alphabet
+  // are checked in the cycle of start, ahead of every node.
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -106,14 +107,25 @@ module validator
   logic [NRESP-1:0][1:0] lk_kind;
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
-  // Sum stage registers: the heaviest stored child path and whether a child is the node summed
-  // in the cycle before (its sum is in last_sum).
+  // Max stage registers: each branch's stored child path (0 where none is stored or counted), and
+  // per branch whether it names the node two above (in last_sum now) or the node just above (in
+  // last_sum in the sum stage).
+  logic mx_valid;
+  logic [NODE_W-1:0] mx_node;
+  logic mx_used;
+  logic [W_W-1:0] mx_weight;
+  logic [NRESP-1:0][SUM_W-1:0] mx_branch;
+  logic [NRESP-1:0] mx_from_last;
+  logic mx_next_from_last;
+
+  // Sum stage registers: the heaviest child path known so far, and whether a child is the node
+  // summed in the cycle before (its sum is in last_sum).
   logic sum_valid;
   logic [NODE_W-1:0] sum_node;
   logic sum_used;
   logic [W_W-1:0] sum_weight;
-  logic [SUM_W-1:0] sum_stored_max;
-  logic sum_fwd;
+  logic [SUM_W-1:0] sum_max;
+  logic sum_from_last;
   logic [SUM_W-1:0] last_sum;
 
   // Budget stage registers: the root's heaviest path.
@@ -145,31 +157,54 @@ module validator
   logic [SUM_W-1:0] node_path_weight;
   logic over_budget;
 
-  assign heaviest_below = (sum_fwd && (last_sum > sum_stored_max)) ? last_sum : sum_stored_max;
+  assign heaviest_below = (sum_from_last && (last_sum > sum_max)) ? last_sum : sum_max;
   // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
   assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
 
   // ---------------------------------------------------------------- budget stage
   assign over_budget = bud_weight > ctl.budget;
 
+  // ---------------------------------------------------------------- max stage
+  logic [SUM_W-1:0] mx_max;
+
+  // Heaviest branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels deep
+  // rather than a chain of 2^Y_W; a branch naming the node two above takes its sum from last_sum.
+  always_comb begin
+    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+
+    for (int br = 0; br < NRESP; br++) begin
+      max_tree[br] = mx_from_last[br] ? last_sum : mx_branch[br];
+    end
+    for (int span = 1; span < NRESP; span = span * 2) begin
+      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
+        if (max_tree[low+span] > max_tree[low]) begin
+          max_tree[low] = max_tree[low+span];
+        end
+      end
+    end
+    mx_max = max_tree[0];
+  end
+
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
-  logic [SUM_W-1:0] lk_stored_max;
-  logic lk_fwd;
+  logic [NRESP-1:0] lk_in_sum;
+  logic lk_in_max;
   logic bad_symbol;
   logic bad_child;
 
   // Per branch: is it a CHILD that breaks the tree rules, and the stored heaviest path below it
-  // (0 for LEAF, NONE, branches a sync node does not use, and the child now in the sum stage,
-  // which is flagged in lk_fwd instead).
+  // (0 for LEAF, NONE, branches a sync node does not use, and a child not yet stored, which is
+  // flagged instead: in the sum stage now, or in the max stage now).
   always_comb begin
     logic [VAL_W-1:0] child;
     logic branch_checked;
     logic child_ok;
     logic child_in_sum;
+    logic child_in_max;
 
     bad_child = 1'b0;
-    lk_fwd = 1'b0;
+    lk_in_max = 1'b0;
+    lk_in_sum = '0;
     lk_branch = '0;
     for (int br = 0; br < NRESP; br++) begin
       child = lk_value[br];
@@ -181,32 +216,19 @@ module validator
           && (int'(child) < NODES)
           && seen_used[child[NODE_W-1:0]];
       child_in_sum = sum_valid && (int'(child) == int'(sum_node));
+      child_in_max = mx_valid && (int'(child) == int'(mx_node));
       if (branch_checked && (lk_kind[br] == KIND_CHILD)) begin
         if (!child_ok) begin
           bad_child = 1'b1;
         end else if (child_in_sum) begin
-          lk_fwd = 1'b1;
+          lk_in_sum[br] = 1'b1;
+        end else if (child_in_max) begin
+          lk_in_max = 1'b1;
         end else begin
           lk_branch[br] = path_weight[child[NODE_W-1:0]];
         end
       end
     end
-  end
-
-  // Heaviest stored branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels
-  // deep rather than a chain of 2^Y_W.
-  always_comb begin
-    logic [NRESP-1:0][SUM_W-1:0] max_tree;
-
-    max_tree = lk_branch;
-    for (int span = 1; span < NRESP; span = span * 2) begin
-      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
-        if (max_tree[low+span] > max_tree[low]) begin
-          max_tree[low] = max_tree[low+span];
-        end
-      end
-    end
-    lk_stored_max = max_tree[0];
   end
 
   assign bad_symbol = (lk_weight == '0);
@@ -253,6 +275,9 @@ module validator
       lk_br_perr <= 1'b0;
       check_bank <= BANK_A;
       recheck <= 1'b0;
+      mx_valid <= 1'b0;
+      mx_node <= LAST_NODE;
+      mx_used <= 1'b0;
       sum_valid <= 1'b0;
       sum_node <= LAST_NODE;
       sum_used <= 1'b0;
@@ -300,9 +325,12 @@ module validator
           if (lk_valid) begin
             seen_used[lk_node] <= lk_used;
           end
-          sum_valid <= lk_valid;
-          sum_node  <= lk_node;
-          sum_used  <= lk_used;
+          mx_valid  <= lk_valid;
+          mx_node   <= lk_node;
+          mx_used   <= lk_used;
+          sum_valid <= mx_valid;
+          sum_node  <= mx_node;
+          sum_used  <= mx_used;
           // Sum: the root's heaviest path goes on to the budget stage.
           bud_valid <= root_summed;
           if (node_fault) begin
@@ -327,6 +355,7 @@ module validator
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
+          mx_valid <= 1'b0;
           sum_valid <= 1'b0;
           bud_valid <= 1'b0;
         end
@@ -334,6 +363,7 @@ module validator
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
+          mx_valid <= 1'b0;
           sum_valid <= 1'b0;
           bud_valid <= 1'b0;
         end
@@ -341,13 +371,17 @@ module validator
     end
   end
 
-  // Data registers of the sum and budget stages and the stored path weights, written only for
-  // used nodes whose checks passed. last_sum is read only through sum_fwd, which is set only for
-  // the used node summed in the cycle before.
+  // Data registers of the max, sum and budget stages and the stored path weights, written only
+  // for used nodes whose checks passed. last_sum is read only through the from-last flags, which
+  // are set only for a used node, and only in the cycle after that node's sum.
   always_ff @(posedge clk) begin
-    sum_weight <= lk_weight;
-    sum_stored_max <= lk_stored_max;
-    sum_fwd <= lk_fwd;
+    mx_weight <= lk_weight;
+    mx_branch <= lk_branch;
+    mx_from_last <= lk_in_sum;
+    mx_next_from_last <= lk_in_max;
+    sum_weight <= mx_weight;
+    sum_max <= mx_max;
+    sum_from_last <= mx_next_from_last;
     last_sum <= node_path_weight;
     bud_weight <= node_path_weight;
     if ((state == S_SCAN) && sum_valid && sum_used) begin
