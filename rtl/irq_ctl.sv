@@ -16,6 +16,7 @@ module irq_ctl
   logic [IRQ_N-1:0] mask_d;
   logic [IRQ_N-1:0] events;
   logic [IRQ_N-1:0] clear_bits;
+  logic [IRQ_N-1:0] held;
   logic lin_alarm_q;
   logic irq_q;
 
@@ -35,10 +36,12 @@ module irq_ctl
 
   // An event at the edge of its clear wins, so no event is lost to a clear it did not see.
   assign clear_bits = ctl.clr ? ctl.clr_bits : '0;
-  assign status_d = (status_q & ~clear_bits) | events;
+  assign held = status_q & ~clear_bits;
+  assign status_d = held | events;
   assign mask_d = ctl.mask_wr ? ctl.mask : mask_q;
 
-  // irq is registered from the next status and mask, so it follows them at the same edge.
+  // irq is registered from the next status and mask, so it follows them at the same edge. The
+  // events, which come late in the cycle, meet the mask in their own term of the OR.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_q <= '0;
@@ -49,7 +52,7 @@ module irq_ctl
       status_q <= status_d;
       mask_q <= mask_d;
       lin_alarm_q <= evt.lin_alarm;
-      irq_q <= |(status_d & mask_d);
+      irq_q <= |(held & mask_d) || |(events & mask_d);
     end
   end
 

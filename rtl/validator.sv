@@ -128,9 +128,8 @@ module validator
   logic sum_from_last;
   logic [SUM_W-1:0] last_sum;
 
-  // Budget stage registers: the root's heaviest path.
+  // Budget stage: the root's heaviest path is in last_sum.
   logic bud_valid;
-  logic [SUM_W-1:0] bud_weight;
 
   // Per-node results of the running pass; entries of nodes not yet looked up (or summed) are
   // never read, so they need no clearing between passes.
@@ -153,16 +152,23 @@ module validator
   end
 
   // ---------------------------------------------------------------- sum stage
-  logic [SUM_W-1:0] heaviest_below;
   logic [SUM_W-1:0] node_path_weight;
   logic over_budget;
 
-  assign heaviest_below = (sum_from_last && (last_sum > sum_max)) ? last_sum : sum_max;
-  // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
-  assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
+  // Both candidate sums are formed beside the compare of their addends, so the compare and the
+  // adders run side by side and only a select follows them. Cannot overflow: every path has at
+  // most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
+  logic take_last;
+  logic [SUM_W-1:0] sum_via_max;
+  logic [SUM_W-1:0] sum_via_last;
+
+  assign take_last = sum_from_last && (last_sum > sum_max);
+  assign sum_via_max = SUM_W'(sum_weight) + sum_max;
+  assign sum_via_last = SUM_W'(sum_weight) + last_sum;
+  assign node_path_weight = take_last ? sum_via_last : sum_via_max;
 
   // ---------------------------------------------------------------- budget stage
-  assign over_budget = bud_weight > ctl.budget;
+  assign over_budget = last_sum > ctl.budget;
 
   // ---------------------------------------------------------------- max stage
   logic [SUM_W-1:0] mx_max;
@@ -343,7 +349,7 @@ module validator
           end else if (bud_valid) begin
             // Budget: the last step of a pass without a fault.
             state <= S_DONE;
-            result_weight <= bud_weight;
+            result_weight <= last_sum;
             if (over_budget) begin
               result_reason <= VF_OVER_BUDGET;
             end else begin
@@ -383,7 +389,6 @@ module validator
     sum_max <= mx_max;
     sum_from_last <= mx_next_from_last;
     last_sum <= node_path_weight;
-    bud_weight <= node_path_weight;
     if ((state == S_SCAN) && sum_valid && sum_used) begin
       path_weight[sum_node] <= node_path_weight;
     end
