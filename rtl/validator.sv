@@ -108,14 +108,14 @@ module validator
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
   // Max stage registers: each branch's stored child path (0 where none is stored or counted), and
-  // per branch whether it names the node two above (in last_sum now) or the node just above (in
+  // whether a branch names the node two above (in last_sum now) or the node just above (in
   // last_sum in the sum stage).
   logic mx_valid;
   logic [NODE_W-1:0] mx_node;
   logic mx_used;
   logic [W_W-1:0] mx_weight;
   logic [NRESP-1:0][SUM_W-1:0] mx_branch;
-  logic [NRESP-1:0] mx_from_last;
+  logic mx_from_last;
   logic mx_next_from_last;
 
   // Sum stage registers: the heaviest child path known so far, and whether a child is the node
@@ -173,27 +173,45 @@ module validator
   // ---------------------------------------------------------------- max stage
   logic [SUM_W-1:0] mx_max;
 
-  // Heaviest branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels deep
-  // rather than a chain of 2^Y_W; a branch naming the node two above takes its sum from last_sum.
+  // Heaviest branch by a balanced tree of pairwise maxima down to two values, log2(2^Y_W)-1
+  // compare levels deep rather than a chain of 2^Y_W; the last level takes the maximum of those
+  // two and the sum of the node two above (last_sum, when a branch names it) with its three
+  // compares side by side, so last_sum enters no compare chain and no mux ahead of one.
   always_comb begin
     logic [NRESP-1:0][SUM_W-1:0] max_tree;
+    logic [SUM_W-1:0] pair_low;
+    logic [SUM_W-1:0] pair_high;
+    logic [SUM_W-1:0] from_last;
+    logic low_over_high;
+    logic low_over_last;
+    logic high_over_last;
 
-    for (int br = 0; br < NRESP; br++) begin
-      max_tree[br] = mx_from_last[br] ? last_sum : mx_branch[br];
-    end
-    for (int span = 1; span < NRESP; span = span * 2) begin
+    max_tree = mx_branch;
+    for (int span = 1; span < NRESP / 2; span = span * 2) begin
       for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
         if (max_tree[low+span] > max_tree[low]) begin
           max_tree[low] = max_tree[low+span];
         end
       end
     end
-    mx_max = max_tree[0];
+    pair_low = max_tree[0];
+    pair_high = max_tree[NRESP/2];
+    from_last = mx_from_last ? last_sum : '0;
+    low_over_high = pair_low >= pair_high;
+    low_over_last = pair_low >= from_last;
+    high_over_last = pair_high >= from_last;
+    if (low_over_high && low_over_last) begin
+      mx_max = pair_low;
+    end else if (!low_over_high && high_over_last) begin
+      mx_max = pair_high;
+    end else begin
+      mx_max = from_last;
+    end
   end
 
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
-  logic [NRESP-1:0] lk_in_sum;
+  logic lk_in_sum;
   logic lk_in_max;
   logic bad_symbol;
   logic bad_child;
@@ -210,7 +228,7 @@ module validator
 
     bad_child = 1'b0;
     lk_in_max = 1'b0;
-    lk_in_sum = '0;
+    lk_in_sum = 1'b0;
     lk_branch = '0;
     for (int br = 0; br < NRESP; br++) begin
       child = lk_value[br];
@@ -227,7 +245,7 @@ module validator
         if (!child_ok) begin
           bad_child = 1'b1;
         end else if (child_in_sum) begin
-          lk_in_sum[br] = 1'b1;
+          lk_in_sum = 1'b1;
         end else if (child_in_max) begin
           lk_in_max = 1'b1;
         end else begin
