@@ -729,6 +729,9 @@ the output alphabet. Beside the walker's main port, 2^Y_W *candidate
 header ports* on the same ``rd_bank``: port y returns used, sync, symbol
 and header parity of the node ``cand_node[y]`` names (see "walker",
 successor prefetch). Every read port is a plain multiplexer on the flops.
+A candidate port naming a node at or above NODES (a CHILD value the walker
+rejects by ``in_range``; possible only when NODES is not a power of two)
+returns an all-zero header.
 
 Swap: cmd_rx holds ``swap_req`` until ``swap_ack``. tree_bank raises
 ``swap_ack`` (combinational) and flips the pointer at the same edge in a
@@ -873,9 +876,14 @@ over               w(c_sym) > headroom - w(x of the current node), both weights
                    current node's symbol is even taken
 =================  ==================================================================
 
+The walker makes the ``over`` decision for every symbol from its registers,
+beside the bank reads, and candidate y takes the bit of its ``c_sym``: the
+entry cycle's serial chain is the main port, the candidate port and a
+2^X_W-to-1 select.
+
 The *response-accept cycle* is then: ``y_data``, the alphabet copy's bit y,
 a 2^Y_W-to-1 select of candidate y, and the state decision (ILLEGAL_Y;
-LEAF: OK; NONE or not ``in_range``: NO_MATCH at the current node; CHILD
+the selected slot's parity: BANK_ERROR; LEAF: OK; NONE or not ``in_range``: NO_MATCH at the current node; CHILD
 with ``c_used`` = 0: CHECK for NO_MATCH; with ``over``: CHECK for BUDGET;
 otherwise the child is entered: its header and x come from the candidate).
 No bank read, adder or compare follows the select. Candidates are loaded
@@ -915,7 +923,11 @@ depends on it and never after the select of the response-accept cycle:
   during the experiment ends it at the node it is at, at the end of that
   cycle. A fault in a symbol no node uses counts too: the table is
   corrupt. In the accept cycle the check comes from registers, beside the
-  select, not after it.
+  select, not after it. A copy fault takes precedence over every other
+  outcome of its cycle (TIMEOUT, ILLEGAL_Y, the branch): BANK_ERROR at the
+  current node. In WAIT_X an untaken x is withdrawn and a taken one counts,
+  as for an entered node's fault below; in WAIT_Y a response arriving in
+  that cycle is the step's response (it is not stray).
 * Entered node. In the entry cycle the walker checks its header (from its
   registers, loaded from the candidate or, for the root, from the start
   read) and every branch slot as the main port returns it. A fault ends
@@ -928,7 +940,8 @@ depends on it and never after the select of the response-accept cycle:
   registers for every candidate and selected with it), so a candidate that
   differs from the slot it was read from ends the experiment with
   BANK_ERROR at the current node. The response of that cycle is the step's
-  response (it is not stray).
+  response (it is not stray). An illegal response is ILLEGAL_Y before this
+  check, as it selects no candidate.
 * A node decided on but not entered. An experiment that would end at the
   root or at a child without entering it (unused root or child: NO_MATCH;
   root or child over budget: BUDGET) first spends one CHECK cycle on that
@@ -952,7 +965,12 @@ RUN bookkeeping. An experiment starts only while the active bank is
 validated. At an experiment boundary with repeats left and the active bank
 not validated (after a BANK_ERROR, or a failed re-check by VALIDATE), the
 repeats are cancelled and the RUN ends as after ABORT. ABORT in the very
-cycle a repeat could start wins: that repeat does not start.
+cycle a repeat could start wins: that repeat does not start. The cycle of
+``run_start`` (or of period_tmr's ``start``) starts the first experiment
+or is no boundary: if the first experiment cannot start there (a swap
+pending, or the flag lost at that very edge), the RUN's first boundary is
+the next cycle, so a RUN that finds the bank not validated is cancelled
+one cycle after its start strobe.
 
 ``y_ready`` is high out of reset. A response arriving while no experiment
 waits for one (idle, holding a verdict, in CHECK, waiting for ``x_ready``,
@@ -1001,13 +1019,22 @@ would begin a RUN now; ``run_end``, a strobe at the edge a RUN ends (its
 last word taken, or the boundary at which it ends without a word; also the
 all-zero SUMMARY after ABORT), with ``run_failed`` (a verdict of the RUN was
 not OK) and ``run_cut`` (the RUN ended before all its experiments, by ABORT
-or a cancellation, or it is the all-zero SUMMARY). ``busy`` is high while a
-RUN is in progress or the periodic check is active, and until the check's
-last word is taken.
+or a cancellation, or it is the all-zero SUMMARY); ``run_failed`` and
+``run_cut`` have a meaning only with ``run_end``. A periodic RUN whose last
+verdict is OK and that sends no SUMMARY ends in the cycle that verdict
+would have been offered in. ``run_end`` never depends on ``start`` in the
+same cycle (``start`` depends on ``run_idle``), so the two units form no
+loop. ``busy`` is high while a RUN is in progress or the periodic check is
+active, and until the check's last word is taken. It is registered: high
+in cycle c+1 if a RUN is in progress after the edge ending cycle c or
+``active`` is high in cycle c. When a check ends at the end of its last RUN
+(``run_cut``, or a failed RUN with stop on fail) ``active`` falls at the
+edge that RUN ends and ``busy`` one cycle later.
 
 Trace port. The walker reports to trace_buf (``walk_trace_if``), from
 registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
-every experiment; ``step_valid`` in the cycle after a step closes, with the
+every experiment (the cycle after its start: the root's entry cycle, or
+its CHECK); ``step_valid`` in the cycle after a step closes, with the
 node, the symbol and the response (``has_y`` = 0 when the symbol was taken
 but the experiment ended before its response: TIMEOUT, or BANK_ERROR in the
 cycle the symbol was taken or later); and ``exp_end`` in the cycle after the

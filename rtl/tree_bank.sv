@@ -169,9 +169,15 @@ module tree_bank
   assign walk.rd_sync = node_sync[walk.rd_bank][walk.rd_node];
   assign walk.rd_sym = node_sym[walk.rd_bank][walk.rd_node];
   assign walk.rd_hdr_par = node_hdr_par[walk.rd_bank][walk.rd_node];
-  assign walk.rd_kind = branch_kind[walk.rd_bank][walk.rd_node];
-  assign walk.rd_value = branch_value[walk.rd_bank][walk.rd_node];
-  assign walk.rd_br_par = branch_par[walk.rd_bank][walk.rd_node];
+  // The walker checks these branch slots in the same cycle (its entry cycle), so the node is
+  // selected within each bank first and the bank last: the bank select then drives one 2:1
+  // multiplexer per bit instead of every leaf of the node tree.
+  assign walk.rd_kind = walk.rd_bank ? branch_kind[BANK_B][walk.rd_node] :
+      branch_kind[BANK_A][walk.rd_node];
+  assign walk.rd_value = walk.rd_bank ? branch_value[BANK_B][walk.rd_node] :
+      branch_value[BANK_A][walk.rd_node];
+  assign walk.rd_br_par = walk.rd_bank ? branch_par[BANK_B][walk.rd_node] :
+      branch_par[BANK_A][walk.rd_node];
   assign walk.rd_weight = sym_weight[walk.rd_bank];
   assign walk.rd_weight_par = sym_weight_par[walk.rd_bank];
   assign walk.rd_yalpha = yalpha[walk.rd_bank];

@@ -364,6 +364,7 @@ module walker
   logic hdr_fault;
   logic slots_fault;
   logic parity_error;  // BANK_ERROR is decided in this cycle
+  logic wait_x_bank_error;  // in S_WAIT_X: a copy, or in the entry cycle the node, fails
 
   always_comb begin
     copy_fault = ^{ycopy, ycopy_par};
@@ -377,6 +378,7 @@ module walker
   end
 
   assign hdr_fault = ^{hdr_used, hdr_sync, hdr_sym, hdr_par};
+  assign wait_x_bank_error = copy_fault || (entry_cycle && (hdr_fault || slots_fault));
 
   // ---------------------------------------------------------------- verdict decode
   logic verdict_made;  // an experiment ends in a verdict at this edge
@@ -391,7 +393,7 @@ module walker
     unique case (state)
       S_WAIT_X: begin
         verdict_leaf = VAL_W'(cur_node);
-        if (copy_fault || (entry_cycle && (hdr_fault || slots_fault))) begin
+        if (wait_x_bank_error) begin
           verdict_made   = 1'b1;
           verdict_status = ST_BANK_ERROR;
           parity_error   = 1'b1;
@@ -495,55 +497,68 @@ module walker
       S_WAIT_X: begin
         // A symbol taken in the last cycle, or in the cycle a parity error ends the experiment,
         // still counts, but its response is stray. Withdrawing an untaken x is the one drop the
-        // x stream allows.
+        // x stream allows. The verdict fields and the timer are loaded in every cycle here (they
+        // are read only after a verdict, or reloaded on entry), so of this state's registers
+        // only x_valid and the state wait for the entry cycle's slot check.
         if (x_taken) begin
           weight_sum_next = weight_sum + SUM_W'(x_weight);
           headroom_next = headroom_after_x;
           steps_next = steps + STEP_W'(1);
         end
+        timer_next = timer + TIMER_FIRST;
+        end_status_next = wait_x_bank_error ? ST_BANK_ERROR : ST_TIMEOUT;
+        end_leaf_next = VAL_W'(cur_node);
+        x_valid_next = x_valid_q && !x_taken && !verdict_made;
         if (verdict_made) begin
-          x_valid_next = 1'b0;
-        end else begin
-          timer_next = timer + TIMER_FIRST;
-          if (x_taken) begin
-            x_valid_next = 1'b0;
-            state_next   = S_WAIT_Y;
-          end
+          state_next = S_VERDICT;
+        end else if (x_taken) begin
+          state_next = S_WAIT_Y;
         end
       end
 
       S_WAIT_Y: begin
-        if (!verdict_made) begin
-          if (resp_accept) begin
-            // A CHILD in range and above the current node: enter it, or for an unused child or
-            // one over budget check its header in S_CHECK first (cur_node names the child then).
-            cur_node_next = sel_child;
-            hdr_used_next = sel_used;
-            hdr_sync_next = sel_sync;
-            hdr_sym_next  = sel_sym;
-            hdr_par_next  = sel_hdr_par;
-            if (!sel_used) begin
-              end_status_next = ST_NO_MATCH;
-              end_leaf_next = VAL_W'(cur_node);
-              state_next = S_CHECK;
-            end else if (sel_over) begin
-              end_status_next = ST_BUDGET;
-              end_leaf_next = VAL_W'(sel_child);
-              state_next = S_CHECK;
-            end else begin
-              x_data_next  = sel_sym;
-              x_valid_next = 1'b1;
-              timer_next   = TIMER_FIRST;
-              state_next   = S_WAIT_X;
-            end
+        timer_next = timer + TIMER_FIRST;
+        if (verdict_made) begin
+          // A quiet RUN does not offer an OK verdict: the cycle it would take is skipped, or,
+          // when it ends the RUN with a SUMMARY to send, the SUMMARY is offered in its place.
+          end_status_next = verdict_status;
+          end_leaf_next   = verdict_leaf;
+          if (run_quiet && (verdict_status == ST_OK)) begin
+            state_next = ((repeats_cont == '0) && want_summary) ? S_SUMMARY : S_SKIP;
           end else begin
-            timer_next = timer + TIMER_FIRST;
+            state_next = S_VERDICT;
+          end
+        end else if (resp_accept) begin
+          // A CHILD in range and above the current node: enter it, or for an unused child or
+          // one over budget check its header in S_CHECK first (cur_node names the child then).
+          cur_node_next = sel_child;
+          hdr_used_next = sel_used;
+          hdr_sync_next = sel_sync;
+          hdr_sym_next  = sel_sym;
+          hdr_par_next  = sel_hdr_par;
+          if (!sel_used) begin
+            end_status_next = ST_NO_MATCH;
+            end_leaf_next = VAL_W'(cur_node);
+            state_next = S_CHECK;
+          end else if (sel_over) begin
+            end_status_next = ST_BUDGET;
+            end_leaf_next = VAL_W'(sel_child);
+            state_next = S_CHECK;
+          end else begin
+            x_data_next  = sel_sym;
+            x_valid_next = 1'b1;
+            timer_next   = TIMER_FIRST;
+            state_next   = S_WAIT_X;
           end
         end
       end
 
       S_CHECK: begin
-        // Always ends in its verdict, set below.
+        // Always ends in its verdict: the one decided (NO_MATCH or BUDGET, never OK) or
+        // BANK_ERROR.
+        end_status_next = verdict_status;
+        end_leaf_next   = verdict_leaf;
+        state_next      = S_VERDICT;
       end
 
       S_VERDICT: begin
@@ -566,18 +581,6 @@ module walker
         state_next = S_IDLE;
       end
     endcase
-
-    // A quiet RUN does not offer an OK verdict: the cycle it would take is skipped, or, when it
-    // ends the RUN with a SUMMARY to send, the SUMMARY is offered in its place.
-    if (verdict_made) begin
-      end_status_next = verdict_status;
-      end_leaf_next   = verdict_leaf;
-      if (run_quiet && (verdict_status == ST_OK)) begin
-        state_next = ((repeats_cont == '0) && want_summary) ? S_SUMMARY : S_SKIP;
-      end else begin
-        state_next = S_VERDICT;
-      end
-    end
   end
 
   // ---------------------------------------------------------------- RUN bookkeeping
