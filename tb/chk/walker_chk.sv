@@ -288,10 +288,10 @@ module walker_chk
           cap_kind[resp] <= port_kind[resp];
           cap_value[resp] <= port_value[resp];
           cap_br_par[resp] <= port_br_par[resp];
-          cap_in_range[resp] <= (port_value[resp] < VAL_W'(NODES)) &&
-              (port_value[resp] > VAL_W'(ent_node));
+          cap_in_range[resp] <= ({1'b0, port_value[resp]} < (VAL_W + 1)'(NODES)) &&
+              (port_value[resp] > (VAL_W)'(ent_node));
           cap_child[resp] <= (port_kind[resp] == KIND_CHILD) &&
-              (port_value[resp] < VAL_W'(NODES)) && (port_value[resp] > VAL_W'(ent_node));
+              ({1'b0, port_value[resp]} < (VAL_W + 1)'(NODES)) && (port_value[resp] > (VAL_W)'(ent_node));
           cap_used[resp] <= cand_port_used[resp];
           cap_sync[resp] <= cand_port_sync[resp];
           cap_sym[resp] <= cand_port_sym[resp];
@@ -536,7 +536,7 @@ module walker_chk
     // In the entry cycle candidate port y names the node slot y names, for a CHILD in range.
     a_cand_port_names_child :
     assert property (@(posedge clk) disable iff (!rst_n)
-        first_cycle && (port_kind[resp] == KIND_CHILD) && (port_value[resp] < VAL_W'(NODES))
+        first_cycle && (port_kind[resp] == KIND_CHILD) && ({1'b0, port_value[resp]} < (VAL_W + 1)'(NODES))
         |-> cand_node[resp] == NODE_W'(port_value[resp]));
   end
 
@@ -571,7 +571,7 @@ module walker_chk
 
   // The response-accept cycle reads no bank: the main port addresses node 0 of the active bank
   // in IDLE and the current node of the latched bank otherwise, and while a response is awaited
-  // neither it nor any candidate port moves, whatever y_data does (the benches drive y_data with
+  // neither it nor any candidate port moves unless the bank does, whatever y_data does (the benches drive y_data with
   // noise in every cycle without y_valid). This checks that the addresses come from registers;
   // that the select after y_data reads only registers is the spec's structure, checked here
   // through the accept properties above, not proved.
@@ -581,8 +581,24 @@ module walker_chk
       ((rd_node == cur_node) && (rd_bank == exp_bank)));
 
   a_ports_still_while_waiting_y :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      st_wait_y && $past(st_wait_y) |-> $stable(rd_node) && $stable(rd_bank) && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) st_wait_y && $past(
+      st_wait_y
+  ) |-> $stable(
+      rd_node
+  ) && $stable(
+      rd_bank
+  ));
+
+  // The candidate ports may follow the main port's slots (an upset of the bank there), never
+  // the response.
+  a_cand_ports_still_while_waiting_y :
+  assert property (@(posedge clk) disable iff (!rst_n) st_wait_y && $past(
+      st_wait_y
+  ) && $stable(
+      rd_kind
+  ) && $stable(
+      rd_value
+  ) |-> $stable(
       cand_node
   ));
 
@@ -606,9 +622,7 @@ module walker_chk
   assert property (@(posedge clk) disable iff (!rst_n) exp_start |-> !exp_end);
 
   a_step_only_in_experiment :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> !st_idle || $past(
-      !st_idle
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> !st_idle || $past(!st_idle));
 
   a_verdict_fail_sets_fail :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_fail |=> fail);
@@ -725,8 +739,9 @@ module walker_chk
   assert property (@(posedge clk) disable iff (!rst_n) run_start |-> !busy);
 
   a_busy_covers_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !per_active && !$past(per_active) |-> busy == (!st_idle || (repeats_left != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) !per_active && !$past(
+      per_active
+  ) |-> busy == (!st_idle || (repeats_left != '0)));
 
   a_ctl_busy_is_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_busy == busy);

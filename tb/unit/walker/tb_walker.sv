@@ -164,14 +164,16 @@ module tb_walker #(
     wb.rd_yalpha_par = par_of(b_yalpha[bank], NRESP) ^ b_aflip[bank];
     // Candidate header ports: the header of the node each one names, on the same bank.
     for (int r = 0; r < NRESP; r++) begin
-      int cand = int'(wb.cand_node[r]);
+      int cand;
+      cand = int'(wb.cand_node[r]);
       if (cand < NODES) begin
         wb.cand_used[r] = 1'(b_used[bank][cand]);
         wb.cand_sym[r] = X_W'(b_sym[bank][cand]);
         wb.cand_sync[r] = 1'(b_sync[bank][cand]);
-        wb.cand_hdr_par[r] = par_of((b_used[bank][cand] << (X_W + 1)) |
-                                    (b_sync[bank][cand] << X_W) | b_sym[bank][cand], X_W + 2) ^
-            b_hflip[bank][cand];
+        wb.cand_hdr_par[r] = par_of(
+          (b_used[bank][cand] << (X_W + 1)) | (b_sync[bank][cand] << X_W) | b_sym[bank][cand],
+          X_W + 2
+        ) ^ b_hflip[bank][cand];
       end else begin
         wb.cand_used[r] = 1'b0;
         wb.cand_sym[r] = '0;
@@ -358,6 +360,7 @@ module tb_walker #(
       sym = h_sym;
       weight = ex_wcopy[sym];
       plan = get_plan(idx);
+      if (plan.sx != 0 || plan.lat != 1 || plan.mute) ex_fast = 1'b0;
       ex_x[ex_nx] = sym;
       ex_node[ex_nx] = node;
       ex_sum_before[ex_nx] = sum;
@@ -435,9 +438,9 @@ module tb_walker #(
               node = value;
               pos++;
               h_used = c_used;
-              h_sym = c_sym;
+              h_sym  = c_sym;
               h_sync = c_sync;
-              h_bad = c_bad;
+              h_bad  = c_bad;
             end
           end
         end
@@ -573,6 +576,10 @@ module tb_walker #(
   int run_exp_index;  // index of the current experiment in its RUN, 1 for the first
   bit periodic;  // the current RUN is periodic (quiet, SUMMARY only if failed or last)
   bit run_end_due;  // run_end is due in this cycle
+  // A loud RUN whose repeats are cancelled (the active bank not validated) may end at the edge
+  // that takes its last verdict or at the boundary after it.
+  bit run_end_early_ok;
+  bit run_end_early_seen;
   int run_end_count;
   // Candidate registers as the bank held their sources in the entry cycle of step cap_step.
   int cap_step;
@@ -703,6 +710,7 @@ module tb_walker #(
     if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
     if (rep > 0) begin
       ms = MS_GAP;
+      run_end_early_ok = !quiet && !wb.active_validated;
       boundary_hook();
     end else end_run();
   endfunction
@@ -757,11 +765,11 @@ module tb_walker #(
       verdict_bank.push_back(int'(active_q));
       last_taken_cycle = cycle;
       if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
-      if (rep_before_abort == 0 && periodic && run_non_ok == 0 && wp.active && !cw.run_abort)
-      begin
+      if (rep_before_abort == 0 && periodic && run_non_ok == 0 && wp.active && !cw.run_abort) begin
         // A periodic RUN, all OK, not the last of its check: it ends without a word.
         if (vs.valid)
-          fail($sformatf("periodic RUN: word %s offered at the end of an all-OK RUN", vstr(vs.data)));
+          fail($sformatf("periodic RUN: word %s offered at the end of an all-OK RUN", vstr(vs.data)
+               ));
         ms = MS_IDLE;
         run_end_due = 1'b1;
       end else if (rep_before_abort == 0) begin
@@ -826,7 +834,7 @@ module tb_walker #(
     bit x_taken_now;
     int rep_before_abort;
     mon_state_t ms_before;
-    resp_now  = drv_y_valid && (drv_y_kind == 1);
+    resp_now = drv_y_valid && (drv_y_kind == 1);
     ms_before = ms;
     x_taken_now = x_valid && x_ready;
     copy_end = copy_end_req && (ms == MS_XW || ms == MS_YW || (ms == MS_FIRST && ev == EV_X));
@@ -930,7 +938,7 @@ module tb_walker #(
     rep_before_abort = rep;
     if (cw.run_abort && in_exp) rep = 0;
 
-    if (wp.run_idle !== (ms == MS_IDLE))
+    if (wp.run_idle !== (ms == MS_IDLE) && !(run_end_early_seen && ms == MS_GAP))
       fail($sformatf("run_idle %b, expected %b", wp.run_idle, ms == MS_IDLE));
     case (ms)
       MS_IDLE: begin
@@ -1088,8 +1096,9 @@ module tb_walker #(
       trace_due[cycle+1].index = run_exp_index;
     end
     if (ev_if.verdict_fail !== (made && ex_status != int'(ST_OK)))
-      fail($sformatf("evt.verdict_fail %b, expected %b", ev_if.verdict_fail,
-                     made && ex_status != int'(ST_OK)));
+      fail($sformatf(
+           "evt.verdict_fail %b, expected %b", ev_if.verdict_fail, made && ex_status != int'(ST_OK)
+           ));
     if (wb.bank_err !== (made && ex_status == int'(ST_BANK_ERROR)))
       fail($sformatf(
            "bank_err %b, expected %b", wb.bank_err, made && ex_status == int'(ST_BANK_ERROR)));
@@ -1116,7 +1125,16 @@ module tb_walker #(
       fail_exp = 1'b1;
     end else if (cw.fail_clr) fail_exp = 1'b0;
     // run_end at the edge a RUN ends, with its failed and cut flags.
-    if (wp.run_end !== run_end_due) fail($sformatf("run_end %b, expected %b", wp.run_end, run_end_due));
+    if (run_end_early_seen && run_end_due) begin
+      run_end_due = 1'b0;  // it ended one edge earlier
+      run_end_early_seen = 1'b0;
+    end else if (wp.run_end && !run_end_due && run_end_early_ok) begin
+      run_end_due = 1'b1;
+      run_end_early_seen = 1'b1;
+    end
+    run_end_early_ok = 1'b0;
+    if (wp.run_end !== run_end_due)
+      fail($sformatf("run_end %b, expected %b", wp.run_end, run_end_due));
     else if (run_end_due) begin
       run_end_count++;
       if (wp.run_failed !== (run_non_ok != 0))
@@ -1149,7 +1167,8 @@ module tb_walker #(
       trace_due.delete(cycle);
     end else due = '{default: 0};
     if ($isunknown({wt.exp_start, wt.step_valid, wt.exp_end})) fail("trace strobe unknown");
-    if (wt.exp_start !== due.start) fail($sformatf("trace exp_start %b, expected %b", wt.exp_start, due.start));
+    if (wt.exp_start !== due.start)
+      fail($sformatf("trace exp_start %b, expected %b", wt.exp_start, due.start));
     if (wt.step_valid !== due.step)
       fail($sformatf("trace step_valid %b, expected %b", wt.step_valid, due.step));
     else if (due.step) begin
@@ -1168,7 +1187,8 @@ module tb_walker #(
              due.has_y
              ));
     end
-    if (wt.exp_end !== due.fin) fail($sformatf("trace exp_end %b, expected %b", wt.exp_end, due.fin));
+    if (wt.exp_end !== due.fin)
+      fail($sformatf("trace exp_end %b, expected %b", wt.exp_end, due.fin));
     else if (due.fin) begin
       trace_ends_seen++;
       if (int'(wt.end_status) != due.status || int'(wt.end_leaf) != due.leaf ||
@@ -1210,8 +1230,12 @@ module tb_walker #(
       cap_in_range[r] = (value < NODES && value > node) ? 1 : 0;
       if (cap_kind[r] == int'(KIND_CHILD) && cap_in_range[r] != 0) begin
         if (int'(wb.cand_node[r]) != value)
-          fail($sformatf("entry cycle: candidate port %0d names node %0d, expected %0d", r,
-                         wb.cand_node[r], value));
+          fail($sformatf(
+               "entry cycle: candidate port %0d names node %0d, expected %0d",
+               r,
+               wb.cand_node[r],
+               value
+               ));
         cap_used[r] = b_used[bk][value];
         cap_sync[r] = b_sync[bk][value];
         cap_sym[r] = b_sym[bk][value];
@@ -1367,6 +1391,8 @@ module tb_walker #(
       tgt_idx = ref_idx;
       trace_due.delete();
       run_end_due = 1'b0;
+      run_end_early_ok = 1'b0;
+      run_end_early_seen = 1'b0;
       x_open = 1'b0;
       copy_end_req = 1'b0;
       periodic = 1'b0;
@@ -1952,10 +1978,10 @@ module tb_walker #(
   // Deposits into the walker's own registers (single-bit upsets, a test stimulus). Call at a
   // falling edge; the register holds the flipped bit from then on.
   typedef enum int {
-    DC_KIND,     // candidate slot fields: a fault the accept cycle finds when it is selected
+    DC_KIND,    // candidate slot fields: a fault the accept cycle finds when it is selected
     DC_VALUE,
     DC_BR_PAR,
-    DC_USED,     // candidate header fields: found when the child is entered or in its CHECK
+    DC_USED,    // candidate header fields: found when the child is entered or in its CHECK
     DC_SYNC,
     DC_HDR_PAR
   } cand_field_t;
@@ -1964,12 +1990,12 @@ module tb_walker #(
 
   task automatic deposit_cand(input int resp, input cand_field_t field, input int bit_index = 0);
     case (field)
-      DC_KIND: dut.cand_kind[resp][bit_index] = ~dut.cand_kind[resp][bit_index];
-      DC_VALUE: dut.cand_value[resp][bit_index] = ~dut.cand_value[resp][bit_index];
+      DC_KIND:   dut.cand_kind[resp][bit_index] = ~dut.cand_kind[resp][bit_index];
+      DC_VALUE:  dut.cand_value[resp][bit_index] = ~dut.cand_value[resp][bit_index];
       DC_BR_PAR: dut.cand_br_par[resp] = ~dut.cand_br_par[resp];
-      DC_USED: dut.cand_used[resp] = ~dut.cand_used[resp];
-      DC_SYNC: dut.cand_sync[resp] = ~dut.cand_sync[resp];
-      default: dut.cand_hdr_par[resp] = ~dut.cand_hdr_par[resp];
+      DC_USED:   dut.cand_used[resp] = ~dut.cand_used[resp];
+      DC_SYNC:   dut.cand_sync[resp] = ~dut.cand_sync[resp];
+      default:   dut.cand_hdr_par[resp] = ~dut.cand_hdr_par[resp];
     endcase
     dut.u_walker_chk.cand_upset_count++;  // tells the checker this change is no load
     deposit_count++;
@@ -2700,8 +2726,9 @@ module tb_walker #(
         UP_WEIGHT, 1, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"weight of the root's symbol, bit 0: 3 applied",
         UP_WEIGHT, 1, 0, 0, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 3, 1},
-      '{"weight of an unused symbol: no error",
-        UP_WEIGHT, 3, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_OK, 5, 2, 1},
+      // 2.0: a fault in a symbol no node uses counts too (the table is corrupt).
+      '{"weight of an unused symbol",
+        UP_WEIGHT, 3, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"alphabet parity bit",
         UP_YALPHA, 0, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"alphabet bit 3, x not taken",
@@ -2718,8 +2745,9 @@ module tb_walker #(
         UP_HEADER, 20, 0, 1, 3, '{0, 0, 2, 0}, 3, 0, ST_BANK_ERROR, 20, 9, 4},
       '{"header of sync node 20, x not taken",
         UP_HEADER, 20, 0, 2, 3, '{0, 0, 2, 0}, 3, 1, ST_BANK_ERROR, 20, 6, 3},
-      '{"weight of x2 at node 7",
-        UP_WEIGHT, 2, 0, 1, 2, '{0, 0, 0, 0}, 2, 0, ST_BANK_ERROR, 7, 4, 3},
+      // 2.0: found in the root's first cycle, from the copy.
+      '{"weight of x2, used at node 7",
+        UP_WEIGHT, 2, 0, 1, 1, '{0, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"a node off the path: no error",
         UP_HEADER, 4, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_OK, 5, 2, 1},
       '{"a slot of an unused node: no error",
@@ -2818,14 +2846,22 @@ module tb_walker #(
 
   // verilog_format: off
   midrun_case_t midrun_table[$] = '{
-      '{"header of node 7, at node 3",
-        UP_HEADER, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 6, 3},
-      '{"node 7 symbol x2 -> x3 (weight 0), x wait at node 3",
-        UP_HEADER, 7, 0, 2, 3, '{0, 0, 0, 0}, 1, 1, ST_BANK_ERROR, 7, 3, 3},
-      '{"weight of x2, at node 3",
-        UP_WEIGHT, 2, 0, 0, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 5, 3},
-      '{"alphabet parity, at the root",
-        UP_YALPHA, 0, 0, -1, 3, '{0, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 3, 3, 2},
+      // 2.0: node 7's header was read into node 3's candidate, the weights and the alphabet
+      // into the copies, before the upsets: the experiment goes on with the good copies.
+      '{"header of node 7, at node 3 (after its candidate read)",
+        UP_HEADER, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3},
+      '{"node 7 symbol x2 -> x3, x wait at node 3 (after its candidate read)",
+        UP_HEADER, 7, 0, 2, 3, '{0, 0, 0, 0}, 1, 1, ST_OK, 17, 6, 3},
+      '{"weight of x2, at node 3 (after the copy)",
+        UP_WEIGHT, 2, 0, 0, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3},
+      '{"alphabet parity, at the root (after the copy)",
+        UP_YALPHA, 0, 0, -1, 3, '{0, 0, 0, 0}, 0, 0, ST_OK, 17, 6, 3},
+      '{"header of node 20, at node 3 (read at node 7's entry)",
+        UP_HEADER, 20, 0, -1, 4, '{0, 0, 2, 0}, 1, 0, ST_BANK_ERROR, 20, 9, 4},
+      '{"slot of node 7, at node 3 (read at node 7's entry)",
+        UP_SLOT, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 6, 3},
+      '{"slot of node 3, at node 3 (after its entry)",
+        UP_SLOT, 3, 0, 1, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3},
       '{"slot of sync node 20, at node 7",
         UP_SLOT, 20, 3, 1, 4, '{0, 0, 2, 1}, 2, 0, ST_BANK_ERROR, 20, 9, 4},
       '{"header of node 4 off the path, at node 3",
@@ -2908,8 +2944,9 @@ module tb_walker #(
         1, 0, UP_WEIGHT, 1, 0, 3, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
       '{"root over budget, slot: not checked",
         1, 0, UP_SLOT, 0, 2, 0, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
-      '{"root over budget, alphabet: not checked",
-        1, 0, UP_YALPHA, 0, 0, -1, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
+      // 2.0: the copies are checked in the CHECK cycle too.
+      '{"root over budget, alphabet copy",
+        1, 0, UP_YALPHA, 0, 0, -1, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
       '{"unused child",
         40, 0, -1, 0, 0, 0, 1, '{0, 0}, ST_NO_MATCH, 0, 2, 1},
       '{"unused child, header symbol bit",
@@ -2924,8 +2961,9 @@ module tb_walker #(
         5, 0, -1, 0, 0, 0, 1, '{1, 0}, ST_BUDGET, 6, 2, 1},
       '{"child over budget, header",
         5, 0, UP_HEADER, 6, 0, 1, 1, '{1, 0}, ST_BANK_ERROR, 6, 2, 1},
-      '{"child over budget, weight parity",
-        5, 0, UP_WEIGHT, 3, 0, -1, 1, '{1, 0}, ST_BANK_ERROR, 6, 2, 1},
+      // 2.0: the weight copy is checked from the root's first cycle on.
+      '{"child over budget, weight parity: found at the root",
+        5, 0, UP_WEIGHT, 3, 0, -1, 1, '{1, 0}, ST_BANK_ERROR, 0, 2, 1},
       '{"child over budget, its slot: not checked",
         5, 0, UP_SLOT, 6, 0, -1, 1, '{1, 0}, ST_BUDGET, 6, 2, 1},
       '{"child at the budget: entered",
