@@ -1,5 +1,6 @@
 // tree_bank_chk: bound assertions of tree_bank: bank isolation, no write in a swap cycle, good
-// parity on every write, the swap protocol, the validated-flag rules and the reset state. A bench
+// parity on every write, the swap protocol, the validated-flag rules, the candidate header ports
+// and the reset state. A bench
 // that deposits an upset into the bank flops increments upset_count in the same cycle.
 module tree_bank_chk
   import twig_seq_pkg::*;
@@ -31,6 +32,11 @@ module tree_bank_chk
     input logic swap_pending,
     input logic bank_err,
     input logic walk_rd_bank,
+    input logic [NRESP-1:0][NODE_W-1:0] cand_node,
+    input logic [NRESP-1:0] cand_used,
+    input logic [NRESP-1:0] cand_sync,
+    input logic [NRESP-1:0][X_W-1:0] cand_sym,
+    input logic [NRESP-1:0] cand_hdr_par,
     input logic set_valid,
     input logic set_bank,
     input logic set_pass,
@@ -367,6 +373,20 @@ module tree_bank_chk
       set_valid && set_pass && (set_bank == active_bank));
   c_bank_err :
   cover property (@(posedge clk) disable iff (!rst_n) bank_err);
+  // ---------------------------------------------------------------- candidate header ports
+  // Port y returns the stored header and parity bit of the node cand_node[y] on the walker's
+  // bank, as the main port does for rd_node.
+  for (genvar resp = 0; resp < NRESP; resp++) begin : g_cand
+    a_cand_port_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (cand_node[resp] >= NODE_W'(NODES)) ||
+        ({cand_used[resp], cand_sync[resp], cand_sym[resp], cand_hdr_par[resp]} == {
+         node_used[walk_rd_bank][cand_node[resp]],
+         node_sync[walk_rd_bank][cand_node[resp]],
+         node_sym[walk_rd_bank][cand_node[resp]],
+         node_hdr_par[walk_rd_bank][cand_node[resp]]
+     }));
+  end
 endmodule
 
 bind tree_bank tree_bank_chk #(
@@ -393,6 +413,11 @@ bind tree_bank tree_bank_chk #(
     .swap_pending(walk.swap_pending),
     .bank_err(walk.bank_err),
     .walk_rd_bank(walk.rd_bank),
+    .cand_node(walk.cand_node),
+    .cand_used(walk.cand_used),
+    .cand_sync(walk.cand_sync),
+    .cand_sym(walk.cand_sym),
+    .cand_hdr_par(walk.cand_hdr_par),
     .set_valid(val.set_valid),
     .set_bank(val.set_bank),
     .set_pass(val.set_pass),

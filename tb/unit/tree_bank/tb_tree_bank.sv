@@ -1,6 +1,7 @@
 // tb_tree_bank: unit bench of tree_bank. Drives the write port, swaps, set_valid and bank_err,
 // reads both banks through both read ports every cycle and checks stored bits, parity bits and
-// flags against a reference model of the banks written from doc/spec.rst ("Storage", "tree_bank").
+// flags against a reference model of the banks written from doc/spec.rst ("Storage", "tree_bank"),
+// and every candidate header port against the header of the node it names on the walker's bank.
 module tb_tree_bank #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -79,6 +80,7 @@ module tb_tree_bank #(
   int write_count;
   int refused_count;
   int read_count;
+  int cand_read_count;
   int upset_count;
   int perr_seen;
   string name;
@@ -237,6 +239,27 @@ module tb_tree_bank #(
       ));
   endfunction
 
+  // Candidate header port r: used, sync, symbol and header parity of the node it names, on the
+  // walker's rd_bank.
+  function automatic void check_cand(input int r);
+    int bank = int'(walk.rd_bank);
+    int node = int'(walk.cand_node[r]);
+    cand_read_count++;
+    void'(check_eq(
+        {
+          walk.cand_used[r], walk.cand_sync[r], walk.cand_sym[r], walk.cand_hdr_par[r]
+        },
+        {
+          1'(m_used[bank][node]),
+          1'(m_sync[bank][node]),
+          X_W'(m_sym[bank][node]),
+          1'(m_hpar[bank][node])
+        },
+        $sformatf(
+            "candidate port %0d bank %0d node %0d: header {used, sync, x, parity}", r, bank, node)
+    ));
+  endfunction
+
   // ---------------------------------------------------------------- checks at each edge
   always @(posedge cr.clk) begin
     if (cr.rst_n && m_known) begin
@@ -259,6 +282,7 @@ module tb_tree_bank #(
       check_port("walker port", int'(walk.rd_bank), int'(walk.rd_node), walk.rd_used, walk.rd_sym,
                  walk.rd_sync, walk.rd_hdr_par, walk.rd_kind, walk.rd_value, walk.rd_br_par,
                  walk.rd_weight, walk.rd_weight_par, walk.rd_yalpha, walk.rd_yalpha_par);
+      for (int r = 0; r < NRESP; r++) check_cand(r);
       check_port("validator port", int'(val.rd_bank), int'(val.rd_node), val.rd_used, val.rd_sym,
                  val.rd_sync, val.rd_hdr_par, val.rd_kind, val.rd_value, val.rd_br_par,
                  val.rd_weight, val.rd_weight_par, val.rd_yalpha, val.rd_yalpha_par);
@@ -299,8 +323,9 @@ module tb_tree_bank #(
     idle_fields();
     walk.rd_bank = 1'($urandom);
     walk.rd_node = NODE_W'($urandom_range(0, NODES - 1));
-    val.rd_bank  = 1'($urandom);
-    val.rd_node  = NODE_W'($urandom_range(0, NODES - 1));
+    for (int r = 0; r < NRESP; r++) walk.cand_node[r] = NODE_W'($urandom_range(0, NODES - 1));
+    val.rd_bank = 1'($urandom);
+    val.rd_node = NODE_W'($urandom_range(0, NODES - 1));
   endtask
 
   task automatic do_reset(input int cycles);
@@ -768,6 +793,52 @@ module tb_tree_bank #(
     void'(check(perr_seen > 0, "no parity error seen"));
   endtask
 
+  // The candidate header ports: every port names every node of either bank, written with every
+  // header value (used, sync, symbol) and parity bit, and after header upsets; port r names node
+  // (n + r) mod NODES, so each port reads a different node in the same cycle.
+  task automatic cand_sweep();
+    for (int b = 0; b < 2; b++)
+      for (int n = 0; n < NODES; n++) begin
+        next_cycle();
+        walk.rd_bank = 1'(b);
+        walk.rd_node = NODE_W'(n);
+        for (int r = 0; r < NRESP; r++) walk.cand_node[r] = NODE_W'((n + r) % NODES);
+      end
+  endtask
+
+  task automatic t_cand_ports();
+    int reads_before = cand_read_count;
+    cand_sweep();  // reset state: every header all-zero with good parity
+    for (int round = 0; round < 2 * (1 << (X_W + 2)); round++) begin
+      // Headers of the shadow bank cycle through every value of {sync, x}; a CLEAR now and then.
+      int shadow = 1 - m_active;
+      if (round % 5 == 4) wr(WROP_CLEAR, shadow);
+      for (int n = 0; n < NODES; n++)
+      if ((n + round) % 3 != 0)
+        wr(WROP_NODE, shadow, .node(n), .sym((n + round) % NSYM), .sync(((n + round) / NSYM) % 2));
+      cand_sweep();
+      // Upsets of header bits and parity bits, seen on the candidate ports as stored.
+      for (int k = 0; k < 4; k++) begin
+        int node = $urandom_range(0, NODES - 1);
+        next_cycle();
+        case (k)
+          0: upset(UP_USED, shadow, node, 0, 0);
+          1: upset(UP_SYNC, shadow, node, 0, 0);
+          2: upset(UP_SYM, shadow, node, 0, $urandom_range(0, X_W - 1));
+          default: upset(UP_HDR_PAR, shadow, node, 0, 0);
+        endcase
+      end
+      cand_sweep();
+      set_valid(1'b1);
+      do_swap(round % 3);
+    end
+    void'(check(
+        cand_read_count - reads_before >= 2 * NODES * NRESP * 16,
+        $sformatf(
+            "%0d candidate reads", cand_read_count - reads_before)
+    ));
+  endtask
+
   // The validator's read port on either bank, independent of the pointer and of the walker's
   // port, while both change every cycle.
   task automatic t_rd_bank();
@@ -975,13 +1046,15 @@ module tb_tree_bank #(
       "parity_write": t_parity_write();
       "parity_upset": t_parity_upset();
       "rd_bank": t_rd_bank();
+      "cand_ports": t_cand_ports();
       "flags": t_flags();
       "random": t_random(ops);
       default: fatal_error($sformatf("unknown test %s", name));
     endcase
     repeat (3) next_cycle();
-    $display("tree_bank %s: %0d writes, %0d refused, %0d swaps, %0d upsets, %0d port reads", name,
-             write_count, refused_count, swap_count, upset_count, read_count);
+    $display(
+        "tree_bank %s: %0d writes, %0d refused, %0d swaps, %0d upsets, %0d port reads, %0d candidate port reads",
+        name, write_count, refused_count, swap_count, upset_count, read_count, cand_read_count);
     test_finish(64);
   end
 endmodule
