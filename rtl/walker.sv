@@ -381,9 +381,52 @@ module walker
   assign wait_x_bank_error = copy_fault || (entry_cycle && (hdr_fault || slots_fault));
 
   // ---------------------------------------------------------------- verdict decode
+  // Each waiting state has its own end decision, so the entry cycle's slot check (S_WAIT_X) and
+  // the response select (S_WAIT_Y) reach only the registers of their own state.
+  logic wait_x_end;  // S_WAIT_X ends in a verdict at this edge
+  logic wait_y_end;  // S_WAIT_Y ends in a verdict at this edge
+  logic wait_y_bank_error;
+  logic [2:0] wait_y_status;
+  logic [VAL_W-1:0] wait_y_leaf;
+  logic check_bank_error;
   logic verdict_made;  // an experiment ends in a verdict at this edge
   logic [2:0] verdict_status;
   logic [VAL_W-1:0] verdict_leaf;
+
+  assign wait_x_end = wait_x_bank_error || timer_expired;
+  assign check_bank_error = copy_fault || hdr_fault;
+
+  // The alphabet first (also at a sync node), then the selected slot's parity, then the branch.
+  // A CHILD out of range or not above the current node is a NONE branch.
+  always_comb begin
+    wait_y_end = 1'b0;
+    wait_y_bank_error = 1'b0;
+    wait_y_status = ST_TIMEOUT;
+    wait_y_leaf = VAL_W'(cur_node);
+    if (copy_fault) begin
+      wait_y_end = 1'b1;
+      wait_y_bank_error = 1'b1;
+      wait_y_status = ST_BANK_ERROR;
+    end else if (resp_accept) begin
+      if (!sel_legal) begin
+        wait_y_end = 1'b1;
+        wait_y_status = ST_ILLEGAL_Y;
+      end else if (sel_slot_fault) begin
+        wait_y_end = 1'b1;
+        wait_y_bank_error = 1'b1;
+        wait_y_status = ST_BANK_ERROR;
+      end else if (sel_kind == KIND_LEAF) begin
+        wait_y_end = 1'b1;
+        wait_y_status = ST_OK;
+        wait_y_leaf = VAL_W'(sel_value[LABEL_W-1:0]);
+      end else if ((sel_kind != KIND_CHILD) || !sel_in_range) begin
+        wait_y_end = 1'b1;
+        wait_y_status = ST_NO_MATCH;
+      end
+    end else if (timer_expired) begin
+      wait_y_end = 1'b1;
+    end
+  end
 
   always_comb begin
     verdict_made   = 1'b0;
@@ -392,49 +435,21 @@ module walker
     parity_error   = 1'b0;
     unique case (state)
       S_WAIT_X: begin
-        verdict_leaf = VAL_W'(cur_node);
-        if (wait_x_bank_error) begin
-          verdict_made   = 1'b1;
-          verdict_status = ST_BANK_ERROR;
-          parity_error   = 1'b1;
-        end else if (timer_expired) begin
-          verdict_made   = 1'b1;
-          verdict_status = ST_TIMEOUT;
-        end
+        verdict_made   = wait_x_end;
+        verdict_status = wait_x_bank_error ? ST_BANK_ERROR : ST_TIMEOUT;
+        verdict_leaf   = VAL_W'(cur_node);
+        parity_error   = wait_x_bank_error;
       end
       S_WAIT_Y: begin
-        verdict_leaf = VAL_W'(cur_node);
-        if (copy_fault) begin
-          verdict_made   = 1'b1;
-          verdict_status = ST_BANK_ERROR;
-          parity_error   = 1'b1;
-        end else if (resp_accept) begin
-          // The alphabet first (also at a sync node), then the selected slot's parity, then the
-          // branch. A CHILD out of range or not above the current node is a NONE branch.
-          if (!sel_legal) begin
-            verdict_made   = 1'b1;
-            verdict_status = ST_ILLEGAL_Y;
-          end else if (sel_slot_fault) begin
-            verdict_made   = 1'b1;
-            verdict_status = ST_BANK_ERROR;
-            parity_error   = 1'b1;
-          end else if (sel_kind == KIND_LEAF) begin
-            verdict_made   = 1'b1;
-            verdict_status = ST_OK;
-            verdict_leaf   = VAL_W'(sel_value[LABEL_W-1:0]);
-          end else if ((sel_kind != KIND_CHILD) || !sel_in_range) begin
-            verdict_made   = 1'b1;
-            verdict_status = ST_NO_MATCH;
-          end
-        end else if (timer_expired) begin
-          verdict_made   = 1'b1;
-          verdict_status = ST_TIMEOUT;
-        end
+        verdict_made   = wait_y_end;
+        verdict_status = wait_y_status;
+        verdict_leaf   = wait_y_leaf;
+        parity_error   = wait_y_bank_error;
       end
       S_CHECK: begin
         // The decided verdict (NO_MATCH or BUDGET) stands unless the node or a copy fails.
         verdict_made = 1'b1;
-        if (copy_fault || hdr_fault) begin
+        if (check_bank_error) begin
           verdict_status = ST_BANK_ERROR;
           verdict_leaf   = VAL_W'(cur_node);
           parity_error   = 1'b1;
@@ -508,8 +523,8 @@ module walker
         timer_next = timer + TIMER_FIRST;
         end_status_next = wait_x_bank_error ? ST_BANK_ERROR : ST_TIMEOUT;
         end_leaf_next = VAL_W'(cur_node);
-        x_valid_next = x_valid_q && !x_taken && !verdict_made;
-        if (verdict_made) begin
+        x_valid_next = x_valid_q && !x_taken && !wait_x_end;
+        if (wait_x_end) begin
           state_next = S_VERDICT;
         end else if (x_taken) begin
           state_next = S_WAIT_Y;
@@ -518,12 +533,12 @@ module walker
 
       S_WAIT_Y: begin
         timer_next = timer + TIMER_FIRST;
-        if (verdict_made) begin
+        if (wait_y_end) begin
           // A quiet RUN does not offer an OK verdict: the cycle it would take is skipped, or,
           // when it ends the RUN with a SUMMARY to send, the SUMMARY is offered in its place.
-          end_status_next = verdict_status;
-          end_leaf_next   = verdict_leaf;
-          if (run_quiet && (verdict_status == ST_OK)) begin
+          end_status_next = wait_y_status;
+          end_leaf_next   = wait_y_leaf;
+          if (run_quiet && (wait_y_status == ST_OK)) begin
             state_next = ((repeats_cont == '0) && want_summary) ? S_SUMMARY : S_SKIP;
           end else begin
             state_next = S_VERDICT;
@@ -556,9 +571,11 @@ module walker
       S_CHECK: begin
         // Always ends in its verdict: the one decided (NO_MATCH or BUDGET, never OK) or
         // BANK_ERROR.
-        end_status_next = verdict_status;
-        end_leaf_next   = verdict_leaf;
-        state_next      = S_VERDICT;
+        if (check_bank_error) begin
+          end_status_next = ST_BANK_ERROR;
+          end_leaf_next   = VAL_W'(cur_node);
+        end
+        state_next = S_VERDICT;
       end
 
       S_VERDICT: begin
@@ -664,8 +681,8 @@ module walker
   // A step closes when its response is accepted, or when the experiment ends after the step's
   // symbol was taken (in S_WAIT_Y, or in S_WAIT_X in the cycle the symbol is taken).
   logic step_close;
-  assign step_close = ((state == S_WAIT_Y) && (resp_accept || verdict_made)) ||
-      ((state == S_WAIT_X) && verdict_made && x_taken);
+  assign step_close = ((state == S_WAIT_Y) && (resp_accept || wait_y_end)) ||
+      ((state == S_WAIT_X) && wait_x_end && x_taken);
 
   // ---------------------------------------------------------------- registers
   always_ff @(posedge clk) begin
