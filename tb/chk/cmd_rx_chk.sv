@@ -1,6 +1,8 @@
 // cmd_rx_chk: bound assertions of cmd_rx: the rep stream, every strobe tied to its command, one
 // word per command and the right error word for a field out of range or an unknown opcode, the
-// commit request held until commit_ack, the swap handshake, cmd_ready and legal FSM states.
+// commit request held until commit_ack, the swap handshake, cmd_ready, legal FSM states, and since
+// 2.0 the periodic arm with its run_start, both aborts together, no RUN during a periodic check,
+// extended reports answering READ_EXT and the interrupt events cmd_rx owns.
 module cmd_rx_chk
   import twig_seq_pkg::*;
 #(
@@ -40,7 +42,22 @@ module cmd_rx_chk
     input logic inj_arm,
     input logic rep_valid,
     input logic rep_ready,
-    input logic [CMD_W-1:0] rep_data
+    input logic [CMD_W-1:0] rep_data,
+    input logic run_periodic,
+    input logic mode_wr,
+    input logic mask_wr,
+    input logic irq_clr,
+    input logic period_wr,
+    input logic [PER_W-1:0] period,
+    input logic arm,
+    input logic per_abort,
+    input logic per_active,
+    input logic val_pass,
+    input logic [3:0] val_reason,
+    input logic bank_err_evt,
+    input logic evt_bank_error,
+    input logic evt_error_word,
+    input logic evt_validate_done
 );
   localparam int NODE_LIMIT = NODES;
   localparam int NSYM = 2 ** X_W;
@@ -49,7 +66,7 @@ module cmd_rx_chk
 
   logic cmd_take;
   logic rep_take;
-  logic [8:0] strobes;
+  logic [12:0] strobes;
   logic commit_rise;
   logic [3:0] opc;
   logic [3:0] sub;
@@ -89,11 +106,16 @@ module cmd_rx_chk
           || ((item == RD_ROW_STAGED || item == RD_ROW_ACTIVE) && int'(word[26:24]) >= L))
         return ERR_RANGE;
       OPC_EXT:
-      if (word[27:24] == SUB_LIN_TEST) begin
-        if (word[7:0] == '0 || (32'(word[7:0]) >> L) != 0) return ERR_RANGE;
-      end else if (word[27:24] != SUB_CLEAR_FAIL) begin
-        return ERR_UNKNOWN_OP;
-      end
+      case (word[27:24])
+        SUB_CLEAR_FAIL, SUB_TRACE_MODE: ;
+        SUB_LIN_TEST: if (word[7:0] == '0 || (32'(word[7:0]) >> L) != 0) return ERR_RANGE;
+        SUB_IRQ_MASK, SUB_IRQ_CLEAR: if ((32'(word[15:0]) >> IRQ_N) != 0) return ERR_RANGE;
+        SUB_SET_PERIOD: if (word[23:0] < PERIOD_MIN) return ERR_RANGE;
+        SUB_READ_EXT:
+        if (word[23:20] > XI_LAST || (word[23:20] == XI_TRACE_ENTRY && int'(word[4:0]) >= NODES))
+          return ERR_RANGE;
+        default: return ERR_UNKNOWN_OP;
+      endcase
       default: ;
     endcase
     return 4'd0;
@@ -116,6 +138,7 @@ module cmd_rx_chk
   logic val_running;
   logic [2:0] since_done;
   logic done_seen;
+  logic error_evt_seen;  // an ERROR event since the last command was taken
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,7 +149,10 @@ module cmd_rx_chk
       val_running <= 1'b0;
       since_done <= '0;
       done_seen <= 1'b0;
+      error_evt_seen <= 1'b0;
     end else begin
+      if (cmd_take) error_evt_seen <= 1'b0;
+      else if (evt_error_word) error_evt_seen <= 1'b1;
       if (cmd_take) begin
         last_cmd <= cmd_data;
         last_static <= static_reason(cmd_data);
@@ -162,7 +188,19 @@ module cmd_rx_chk
 
   // ---------------------------------------------------------------- reset and known values
   assign strobes = {
-    wr_valid, val_start, rd_req, run_start, abort, fail_clr, row_wr, inj_arm, commit_rise
+    wr_valid,
+    val_start,
+    rd_req,
+    run_start,
+    abort,
+    fail_clr,
+    row_wr,
+    inj_arm,
+    commit_rise,
+    mode_wr,
+    mask_wr,
+    irq_clr,
+    period_wr
   };
 
   logic commit_q;
@@ -300,9 +338,18 @@ module cmd_rx_chk
 
   a_error_word_names_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rep_valid && (rep_data[31:30] == RTYPE_ERROR) |-> rep_data == make_error(
+      rep_valid && (rep_data[31:30] == RTYPE_ERROR) && (rep_data[29:28] == RSUB_ERROR) |->
+      rep_data == make_error(
       rep_data[27:24], last_cmd[31:28], (last_cmd[31:28] == OPC_EXT) ? last_cmd[27:24] : 4'd0
-  ) && (rep_data[27:24] != 4'd0) && (rep_data[27:24] <= ERR_NOT_ARMED));
+  ) && (rep_data[27:24] != 4'd0) && (rep_data[27:24] <= ERR_PERIODIC));
+
+  // An extended report answers a READ_EXT and names its item; type 1 sub-types 2 and 3 are never
+  // sent.
+  a_ext_report_answers_read_ext :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_valid && (rep_data[31:30] == RTYPE_ERROR) && (rep_data[29:28] != RSUB_ERROR) |->
+      (rep_data[29:28] == RSUB_EXT_REPORT) && (last_cmd[31:28] == OPC_EXT) &&
+      (last_cmd[27:24] == SUB_READ_EXT) && (rep_data[27:24] == last_cmd[23:20]));
 
   a_status_word_answers_status :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -351,8 +398,69 @@ module cmd_rx_chk
   a_stalling_command :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_take && ((static_reason(
       cmd_data
-  ) != 4'd0) || (opc inside {OPC_SET_LIN, OPC_VALIDATE, OPC_SWAP, OPC_STATUS, OPC_READ})) |=>
-      !cmd_ready);
+  ) != 4'd0) || (opc inside {OPC_SET_LIN, OPC_VALIDATE, OPC_SWAP, OPC_STATUS, OPC_READ}) ||
+      ((opc == OPC_EXT) && (sub == SUB_READ_EXT))) |=> !cmd_ready);
+
+  // ---------------------------------------------------------------- release 2.0 commands
+  a_mode_wr_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_wr |-> ($past(
+      opc
+  ) == OPC_EXT) && ($past(
+      sub
+  ) == SUB_TRACE_MODE));
+
+  a_mask_wr_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_wr |-> ($past(
+      opc
+  ) == OPC_EXT) && ($past(
+      sub
+  ) == SUB_IRQ_MASK));
+
+  a_irq_clr_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_clr |-> ($past(
+      opc
+  ) == OPC_EXT) && ($past(
+      sub
+  ) == SUB_IRQ_CLEAR));
+
+  a_period_wr_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) period_wr |-> ($past(
+      opc
+  ) == OPC_EXT) && ($past(
+      sub
+  ) == SUB_SET_PERIOD) && (period >= PERIOD_MIN));
+
+  // Commands whose only checks are static always act once they pass them.
+  a_ext_writes_strobed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && (opc == OPC_EXT) && (static_reason(
+      cmd_data
+  ) == 4'd0) && (sub inside {SUB_TRACE_MODE, SUB_IRQ_MASK, SUB_IRQ_CLEAR, SUB_SET_PERIOD}) |=>
+      (mode_wr || mask_wr || irq_clr || period_wr));
+
+  // A periodic RUN drives run_start with run_periodic and the arm together; ABORT drives both
+  // aborts together; no RUN starts, and no arm is sent, while a periodic check is active.
+  a_arm_with_run_start :
+  assert property (@(posedge clk) disable iff (!rst_n) arm == (run_start && run_periodic));
+
+  a_aborts_together :
+  assert property (@(posedge clk) disable iff (!rst_n) abort == per_abort);
+
+  a_no_run_during_check :
+  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> !per_active);
+
+  // The interrupt events: VALIDATE_DONE with done, BANK_ERROR at the edge the BE bit is set, and
+  // ERROR only for a command that gives an error word, once.
+  a_validate_done_event :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_validate_done == val_done);
+
+  a_bank_error_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_bank_error == (bank_err_evt || (val_done && !val_pass &&
+                                          (val_reason inside {VF_PARITY, VF_TABLE_PARITY}))));
+
+  a_error_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_error_word |-> !error_evt_seen);
 
   // ---------------------------------------------------------------- commit
   a_commit_k_legal :
@@ -460,5 +568,20 @@ bind cmd_rx cmd_rx_chk #(
     .inj_arm(lin.inj_arm),
     .rep_valid(rep.valid),
     .rep_ready(rep.ready),
-    .rep_data(rep.data)
+    .rep_data(rep.data),
+    .run_periodic(walk.run_periodic),
+    .mode_wr(trace.mode_wr),
+    .mask_wr(irq.mask_wr),
+    .irq_clr(irq.clr),
+    .period_wr(per.period_wr),
+    .period(per.period),
+    .arm(per.arm),
+    .per_abort(per.abort),
+    .per_active(per.active),
+    .val_pass(val.pass),
+    .val_reason(val.reason),
+    .bank_err_evt(walk.bank_err_evt),
+    .evt_bank_error(evt.bank_error),
+    .evt_error_word(evt.error_word),
+    .evt_validate_done(evt.validate_done)
 );

@@ -1,6 +1,7 @@
-// tb_cmd_rx: unit bench of cmd_rx. It models tree_bank, validator, walker, lin_chk and the
-// result stream around the unit and checks every strobe, level and result word against a
-// command-level reference model written from the specification (doc/spec.rst).
+// tb_cmd_rx: unit bench of cmd_rx. It models tree_bank, validator, walker, lin_chk, period_tmr,
+// trace_buf, irq_ctl and the result stream around the unit and checks every strobe, level, event
+// and result word against a command-level reference model written from the specification
+// (doc/spec.rst).
 module tb_cmd_rx #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -47,6 +48,17 @@ module tb_cmd_rx #(
   localparam logic [3:0] OP_EXT = 4'hF;
   localparam logic [3:0] SUB_CLEAR_FAIL = 4'h0;
   localparam logic [3:0] SUB_LIN_TEST = 4'h1;
+  localparam logic [3:0] SUB_TRACE_MODE = 4'h2;
+  localparam logic [3:0] SUB_IRQ_MASK = 4'h3;
+  localparam logic [3:0] SUB_IRQ_CLEAR = 4'h4;
+  localparam logic [3:0] SUB_SET_PERIOD = 4'h5;
+  localparam logic [3:0] SUB_READ_EXT = 4'h6;
+  localparam int SUB_FIRST_UNKNOWN = 7;
+  localparam int IRQ_BITS = 9;
+  localparam int PERIOD_MIN = 64;
+  localparam logic [23:0] PERIOD_RESET = 24'hFF_FFFF;
+  localparam int XI_LAST = 8;
+  localparam logic [3:0] R_PERIODIC = 4'd8;
   localparam logic [3:0] R_UNKNOWN = 4'd1;
   localparam logic [3:0] R_RANGE = 4'd2;
   localparam logic [3:0] R_ACTIVE = 4'd3;
@@ -54,6 +66,8 @@ module tb_cmd_rx #(
   localparam logic [3:0] R_BUSY = 4'd5;
   localparam logic [3:0] R_NOTREE = 4'd6;
   localparam logic [3:0] R_NOTARMED = 4'd7;
+  localparam int NODE_IDX_W = NODE_W;
+  localparam int STEP_W = $clog2(NODES + 1);
   localparam logic [3:0] VF_PARITY = 4'd5;
   localparam logic [3:0] VF_TABLE_PARITY = 4'd6;
   localparam logic [2:0] IT_LIN_K = 3'd0;
@@ -113,6 +127,17 @@ module tb_cmd_rx #(
       .K_MAX(K_MAX)
   ) lin_if ();
   word_stream_if rep_if ();
+  ctl_per_if #(.RUN_W(RUN_W)) per_if ();
+  ctl_trace_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) trace_if ();
+  ctl_irq_if irq_if ();
+  irq_evt_if evt_if ();
 
   cmd_rx #(
       .X_W(X_W),
@@ -134,6 +159,10 @@ module tb_cmd_rx #(
       .val(val_if.ctl),
       .walk(walk_if.ctl),
       .lin(lin_if.ctl),
+      .per(per_if.ctl),
+      .trace(trace_if.ctl),
+      .irq(irq_if.ctl),
+      .evt(evt_if.cmd),
       .rep(rep_if.src)
   );
 
@@ -169,7 +198,8 @@ module tb_cmd_rx #(
   endfunction
 
   function automatic bit is_report_cmd(logic [31:0] word);
-    return (word[31:28] == OP_STATUS) || (word[31:28] == OP_READ);
+    return (word[31:28] == OP_STATUS) || (word[31:28] == OP_READ) ||
+        (word[31:28] == OP_EXT && word[27:24] == SUB_READ_EXT);
   endfunction
 
   // ---------------------------------------------------------------- host
@@ -216,7 +246,7 @@ module tb_cmd_rx #(
   int   n_probes;
   logic lin_hold;
   always @(posedge clk) begin : comb_probe
-    logic [12:0] before_flip;
+    logic [18:0] before_flip;
     logic keep_valid;
     logic [31:0] keep_data;
     logic keep_ready;
@@ -236,7 +266,13 @@ module tb_cmd_rx #(
         val_if.rd_req,
         bank_if.swap_req,
         rep_if.valid,
-        (rep_if.valid ? ^rep_if.data : 1'b0)
+        (rep_if.valid ? ^rep_if.data : 1'b0),
+        trace_if.mode_wr,
+        irq_if.mask_wr,
+        irq_if.clr,
+        per_if.period_wr,
+        per_if.arm,
+        per_if.abort
       };
       keep_valid = cmd_valid;
       keep_data = cmd_data;
@@ -250,7 +286,9 @@ module tb_cmd_rx #(
       if (before_flip !== {cmd_ready, bank_if.wr_valid, walk_if.run_start, walk_if.run_abort,
                            walk_if.fail_clr, lin_if.row_wr, lin_if.commit, lin_if.inj_arm,
                            val_if.start, val_if.rd_req, bank_if.swap_req, rep_if.valid,
-                           (rep_if.valid ? ^rep_if.data : 1'b0)})
+                           (rep_if.valid ? ^rep_if.data : 1'b0), trace_if.mode_wr,
+                           irq_if.mask_wr, irq_if.clr, per_if.period_wr, per_if.arm,
+                           per_if.abort})
         error("cmd_ready, a strobe or the word follows an input in the same cycle");
       cmd_valid = keep_valid;
       cmd_data  = keep_data;
@@ -615,6 +653,164 @@ module tb_cmd_rx #(
     end
   end
 
+  // ---------------------------------------------------------------- period_tmr model
+  // The period register and the arm as the strobes set them; while the environment is not
+  // frozen the check may end on its own (a cut RUN) and the counters and pending move.
+  logic [23:0] per_period;
+  logic per_active;
+  logic per_pending;
+  logic per_stop;
+  logic [RUN_W-1:0] per_count;
+  logic [23:0] per_done;
+  logic [23:0] per_failed;
+  logic [23:0] per_over;
+  assign per_if.active = per_active;
+  assign per_if.pending = per_pending;
+  assign per_if.stop = per_stop;
+  assign per_if.count = per_count;
+  assign per_if.period_q = per_period;
+  assign per_if.periods_done = per_done;
+  assign per_if.periods_failed = per_failed;
+  assign per_if.overruns = per_over;
+  int per_end_pm;  // per mille per cycle: the active check ends on its own
+
+  always @(posedge clk) begin : period_model
+    if (!rst_n) begin
+      per_period <= PERIOD_RESET;
+      per_active <= 1'b0;
+      per_pending <= 1'b0;
+      per_stop <= 1'b0;
+      per_count <= '0;
+      per_done <= '0;
+      per_failed <= '0;
+      per_over <= '0;
+    end else begin
+      if (per_if.period_wr) per_period <= per_if.period;
+      if (per_if.arm) begin
+        if (per_active) error("arm while a periodic check is active");
+        per_active <= 1'b1;
+        per_stop   <= per_if.arm_stop;
+        per_count  <= per_if.arm_count;
+      end else if (per_if.abort) begin
+        per_active  <= 1'b0;
+        per_pending <= 1'b0;
+      end else if (env_random && !freeze_env && per_active) begin
+        if (rnd(0, 999) < per_end_pm) begin
+          per_active  <= 1'b0;
+          per_pending <= 1'b0;
+        end else if (rnd(0, 99) < 5) begin
+          per_pending <= !per_pending;
+        end
+      end
+      if (env_random && !freeze_env) begin
+        if (rnd(0, 99) < 5) per_done <= per_done + 24'(rnd(1, 3));
+        if (rnd(0, 99) < 3) per_failed <= 24'($urandom());
+        if (rnd(0, 99) < 3) per_over <= 24'($urandom());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- trace_buf model
+  // mode_wr sets the mode and re-arms; kept traces appear at random while not frozen. The view
+  // is combinational on rd_index, as trace_buf's, and all zero while no trace is kept.
+  typedef struct packed {
+    logic [NODE_W-1:0] node;
+    logic [X_W-1:0] x;
+    logic [Y_W-1:0] y;
+    logic has_y;
+  } tr_entry_t;
+  logic [1:0] tr_mode;
+  logic tr_kept;
+  logic tr_frozen;
+  logic tr_recording;
+  logic [1:0] tr_seq;
+  logic [2:0] tr_status;
+  logic [VAL_W-1:0] tr_leaf;
+  logic [SUM_W-1:0] tr_sum;
+  logic [STEP_W-1:0] tr_len;
+  logic [RUN_W-1:0] tr_index;
+  tr_entry_t tr_entries[NODES];
+  int tr_keep_pm;
+
+  function automatic tr_entry_t tr_view(logic [NODE_W-1:0] index);
+    return tr_entries[index];
+  endfunction
+
+  assign trace_if.mode_q = tr_mode;
+  assign trace_if.kept = tr_kept;
+  assign trace_if.frozen = tr_frozen;
+  assign trace_if.recording = tr_recording;
+  assign trace_if.seq = tr_kept ? tr_seq : 2'd0;
+  assign trace_if.hdr_status = tr_kept ? tr_status : '0;
+  assign trace_if.hdr_leaf = tr_kept ? tr_leaf : '0;
+  assign trace_if.hdr_weight_sum = tr_kept ? tr_sum : '0;
+  assign trace_if.hdr_length = tr_kept ? tr_len : '0;
+  assign trace_if.hdr_index = tr_kept ? tr_index : '0;
+  assign trace_if.entry_valid = tr_kept && (int'(trace_if.rd_index) < int'(tr_len));
+  // An entry shows only below the kept length, 0 otherwise, as the header does while no trace is
+  // kept: the interface's share of the all-zero READ_EXT words (spec, "Result words").
+  assign trace_if.entry_node = trace_if.entry_valid ? tr_view(trace_if.rd_index).node : '0;
+  assign trace_if.entry_x = trace_if.entry_valid ? tr_view(trace_if.rd_index).x : '0;
+  assign trace_if.entry_y = trace_if.entry_valid ? tr_view(trace_if.rd_index).y : '0;
+  assign trace_if.entry_has_y = trace_if.entry_valid ? tr_view(trace_if.rd_index).has_y : '0;
+
+  always @(posedge clk) begin : trace_model
+    if (!rst_n) begin
+      tr_mode <= 2'd0;
+      tr_kept <= 1'b0;
+      tr_frozen <= 1'b0;
+      tr_recording <= 1'b0;
+      tr_seq <= '0;
+    end else begin
+      if (trace_if.mode_wr) begin
+        tr_mode   <= trace_if.mode;
+        tr_kept   <= 1'b0;
+        tr_frozen <= 1'b0;
+      end else if (env_random && !freeze_env) begin
+        if (rnd(0, 99) < 10) tr_recording <= !tr_recording;
+        if (!tr_frozen && tr_mode != 2'd0 && rnd(0, 999) < tr_keep_pm) begin
+          tr_kept <= 1'b1;
+          tr_frozen <= (tr_mode == 2'd1);
+          tr_seq <= tr_seq + 1'b1;
+          tr_status <= 3'($urandom());
+          tr_leaf <= VAL_W'($urandom());
+          tr_sum <= SUM_W'($urandom());
+          tr_len <= STEP_W'(rnd(0, NODES));
+          tr_index <= RUN_W'($urandom());
+          for (int i = 0; i < NODES; i++) tr_entries[i] <= tr_entry_t'($urandom());
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- irq_ctl model
+  logic [IRQ_BITS-1:0] irq_status;
+  logic [IRQ_BITS-1:0] irq_mask;
+  logic irq_out;
+  assign irq_if.status_q = irq_status;
+  assign irq_if.mask_q = irq_mask;
+  assign irq_if.irq = irq_out;
+
+  always @(posedge clk) begin : irq_model
+    logic [IRQ_BITS-1:0] next_status;
+    logic [IRQ_BITS-1:0] next_mask;
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_mask <= '0;
+      irq_out <= 1'b0;
+    end else begin
+      next_status = irq_status;
+      next_mask   = irq_mask;
+      if (irq_if.clr) next_status = next_status & ~irq_if.clr_bits;
+      if (irq_if.mask_wr) next_mask = irq_if.mask;
+      if (env_random && !freeze_env && rnd(0, 99) < 10)
+        next_status = next_status | (IRQ_BITS'(1) << rnd(0, IRQ_BITS - 1));
+      irq_status <= next_status;
+      irq_mask <= next_mask;
+      irq_out <= |(next_status & next_mask);
+    end
+  end
+
   // ---------------------------------------------------------------- result word layouts
   // Built here from the diagrams of the specification ("Result words"), bit by bit.
   function automatic logic [31:0] w_err(logic [3:0] reason, logic [3:0] opc, logic [3:0] sub);
@@ -653,6 +849,30 @@ module tb_cmd_rx #(
     return {2'b10, active ? 3'd7 : 3'd6, 3'(row), mask};
   endfunction
 
+  // Extended reports (READ_EXT): type 1, sub-type 1, item, payload.
+  function automatic logic [31:0] w_ext(int item, logic [23:0] payload);
+    return {2'b01, 2'b01, 4'(item), payload};
+  endfunction
+  function automatic logic [23:0] x_hdr(logic [1:0] mode, logic kept, logic frozen, logic [1:0] seq,
+                                        logic [2:0] status, int index, int length);
+    return {mode, kept, frozen, seq, status, 8'(index), 1'b0, 6'(length)};
+  endfunction
+  function automatic logic [23:0] x_verdict(int leaf, logic [1:0] seq, int weight_sum);
+    return {8'(leaf), seq, 1'b0, 13'(weight_sum)};
+  endfunction
+  function automatic logic [23:0] x_entry(logic [1:0] seq, logic valid, int node, int index,
+                                          logic has_y, int y, int x);
+    return {seq, valid, 5'(node), 1'b0, 5'(index), 1'b0, has_y, 4'(y), 4'(x)};
+  endfunction
+  function automatic logic [23:0] x_irq(logic irq, logic [8:0] mask, logic [8:0] status);
+    return {irq, 2'b00, mask, 3'b000, status};
+  endfunction
+  function automatic logic [23:0] x_state2(logic active, logic pending, logic stop,
+                                           logic [1:0] mode, logic kept, logic frozen,
+                                           logic recording, int count);
+    return {active, pending, stop, mode, kept, frozen, recording, 8'd0, 8'(count)};
+  endfunction
+
   // ---------------------------------------------------------------- reference model, monitor
   typedef enum int {
     EF_WR = 0,
@@ -665,9 +885,13 @@ module tb_cmd_rx #(
     EF_BUDGET = 7,
     EF_FCLR = 8,
     EF_INJ = 9,
-    EF_RDREQ = 10
+    EF_RDREQ = 10,
+    EF_MODE = 11,
+    EF_MASK = 12,
+    EF_CLR = 13,
+    EF_PERIOD = 14
   } ef_kind_e;
-  localparam int EF_N = 11;
+  localparam int EF_N = 15;
 
   typedef struct packed {
     int seq;
@@ -692,6 +916,11 @@ module tb_cmd_rx #(
     logic [SUM_W-1:0] budget;
     logic [L-1:0] inj;
     logic [2:0] item;
+    logic periodic;
+    logic stop;
+    logic [1:0] mode;
+    logic [IRQ_BITS-1:0] irqbits;
+    logic [23:0] period;
   } effect_t;
 
   typedef enum int {
@@ -713,6 +942,7 @@ module tb_cmd_rx #(
 
   effect_t exq[EF_N][$];
   logic [31:0] exp_rep[$];
+  logic [31:0] exp_rep_mask[$];  // the bits of each expected word that the specification fixes
   int exp_rep_due;
   bit exp_rep_seen;
   logic [31:0] rep_log[$];  // every report word taken, for the directed tests' literal checks
@@ -724,6 +954,7 @@ module tb_cmd_rx #(
   logic m_armed;
   logic m_be;  // the sticky bank-error bit of STATUS
   bit m_run_pending;
+  bit m_arm_pending;  // a periodic RUN taken, period_tmr's active not yet seen
   int seq;
 
   stall_e stall_kind;
@@ -751,6 +982,14 @@ module tb_cmd_rx #(
   int n_accept[16];
   int n_read[8];
   int n_sub_err[16];
+  int n_xread[16];
+  int n_error_evt;
+  int n_periodic_err;
+  logic error_evt_prev;
+  bit new_err_word;
+  int err_balance;
+  bit strict_error_evt;
+  bit strict_empty_hdr;
   logic sb_quiet;
 
   function automatic int lat_hi(int kind);
@@ -775,8 +1014,9 @@ module tb_cmd_rx #(
     exq[kind].push_back(ef);
   endfunction
 
-  function automatic void expect_rep(logic [31:0] word);
+  function automatic void expect_rep(logic [31:0] word, logic [31:0] mask = '1);
     exp_rep.push_back(word);
+    exp_rep_mask.push_back(mask);
     exp_rep_due  = cycle_now + REP_LAT;
     exp_rep_seen = 1'b0;
   endfunction
@@ -804,6 +1044,11 @@ module tb_cmd_rx #(
     logic bk;
     effect_t ef;
     bit busy_eff;
+    bit periodic_eff;
+    logic [23:0] period;
+    logic [15:0] irqbits;
+    logic [3:0] xitem;
+    logic [4:0] tindex;
     logic [3:0] x;
     logic [7:0] w8;
     logic [15:0] set;
@@ -823,6 +1068,7 @@ module tb_cmd_rx #(
     n_taken[opc]++;
     ef = new_effect();
     busy_eff = m_run_pending || walk_if.busy;
+    periodic_eff = m_arm_pending || per_if.active;
     case (opc)
       OP_NOP: n_accept[opc]++;
       OP_CLEAR: begin
@@ -953,22 +1199,29 @@ module tb_cmd_rx #(
       end
       OP_RUN: begin
         n = word[7:0];
+        // PERIODIC before BUSY before NO_TREE (spec, "Code tables").
         if (n == 0 || n >= 2 ** RUN_W) reject(R_RANGE, word);
-        else if (busy_eff) reject(R_BUSY, word);
+        else if (periodic_eff) begin
+          reject(R_PERIODIC, word);
+          n_periodic_err++;
+        end else if (busy_eff) reject(R_BUSY, word);
         else if (!m_valid[m_active]) reject(R_NOTREE, word);
         else begin
-          ef.count  = RUN_W'(n);
-          ef.quiet  = word[12];
+          ef.count = RUN_W'(n);
+          ef.quiet = word[12];
+          ef.periodic = word[13];
+          ef.stop = word[14];
           ef.budget = m_budget;
           push(EF_RUN, ef);
           m_run_pending = 1'b1;
+          if (word[13]) m_arm_pending = 1'b1;
           n_accept[opc]++;
         end
       end
       OP_ABORT: begin
         // An ABORT with no RUN in progress has no effect; whether cmd_rx still strobes the
         // walker then is left open, so the strobe is optional.
-        ef.optional = !busy_eff;
+        ef.optional = !busy_eff && !periodic_eff;
         push(EF_ABORT, ef);
         n_accept[opc]++;
       end
@@ -1026,6 +1279,39 @@ module tb_cmd_rx #(
             push(EF_INJ, ef);
             n_accept[opc]++;
           end
+        end else if (sub == SUB_TRACE_MODE) begin
+          ef.mode = word[1:0];
+          push(EF_MODE, ef);
+          n_accept[opc]++;
+        end else if (sub == SUB_IRQ_MASK || sub == SUB_IRQ_CLEAR) begin
+          irqbits = word[15:0];
+          if ((irqbits >> IRQ_BITS) != 0) reject(R_RANGE, word);
+          else begin
+            ef.irqbits = IRQ_BITS'(irqbits);
+            push((sub == SUB_IRQ_MASK) ? EF_MASK : EF_CLR, ef);
+            n_accept[opc]++;
+          end
+        end else if (sub == SUB_SET_PERIOD) begin
+          period = word[23:0];
+          if (period < PERIOD_MIN) reject(R_RANGE, word);
+          else begin
+            ef.period = period;
+            push(EF_PERIOD, ef);
+            n_accept[opc]++;
+          end
+        end else if (sub == SUB_READ_EXT) begin
+          xitem  = word[23:20];
+          tindex = word[4:0];
+          if (xitem > XI_LAST || (xitem == 4'd2 && tindex >= NODES)) reject(R_RANGE, word);
+          else begin
+            rc_pending = 1'b1;
+            rc_cur = '{word: word, take: cycle_now, budget: m_budget, bank_item: 1'b0};
+            report_taken_pending = 1'b1;
+            stall_kind = S_REP;
+            stall_from = cycle_now + 1;
+            n_xread[xitem]++;
+            n_accept[opc]++;
+          end
         end else begin
           reject(R_UNKNOWN, word);
         end
@@ -1066,6 +1352,9 @@ module tb_cmd_rx #(
     m_armed = 1'b0;
     m_be = 1'b0;
     m_run_pending = 1'b0;
+    m_arm_pending = 1'b0;
+    exp_rep_mask.delete();
+    error_evt_prev = 1'b0;
     stall_kind = S_NONE;
     reopen_pending = 1'b0;
     swap_active = 1'b0;
@@ -1081,7 +1370,9 @@ module tb_cmd_rx #(
   task automatic check_idle_outputs(string when);
     if (bank_if.wr_valid || lin_if.row_wr || lin_if.commit || lin_if.inj_arm || walk_if.run_start
         || walk_if.run_abort || walk_if.fail_clr || val_if.start || val_if.rd_req
-        || bank_if.swap_req || rep_if.valid)
+        || bank_if.swap_req || rep_if.valid || trace_if.mode_wr || irq_if.mask_wr || irq_if.clr
+        || per_if.period_wr || per_if.arm || per_if.abort || evt_if.error_word
+        || evt_if.bank_error || evt_if.validate_done)
       error($sformatf("%s: a strobe, commit, swap_req or rep.valid is high", when));
     if (walk_if.budget !== BUDGET_RESET || val_if.budget !== BUDGET_RESET)
       error($sformatf(
@@ -1112,6 +1403,7 @@ module tb_cmd_rx #(
           lin_cnt,
           walk_stray
       );
+    if (rc.word[31:28] == OP_EXT) return ext_report(rc.word);
     item = rc.word[23:21];
     row  = rc.word[26:24];
     case (item)
@@ -1120,6 +1412,77 @@ module tb_cmd_rx #(
       IT_ROW_STAGED: return w_rrow(1'b0, row, 24'(staged_row(row)));
       default: return w_rrow(1'b1, row, 24'(active_row(row)));
     endcase
+  endfunction
+
+  // READ_EXT, from the unit models' values in the cycle after the word was taken: the kept trace
+  // only, all zero while none is kept (spec, "Result words").
+  function automatic logic [31:0] ext_report(logic [31:0] word);
+    int item;
+    int index;
+    tr_entry_t ent;
+    logic valid;
+    item  = word[23:20];
+    index = word[4:0];
+    case (item)
+      0:
+      return w_ext(
+          item,
+          tr_kept ? x_hdr(
+              tr_mode, 1'b1, tr_frozen, tr_seq, tr_status, tr_index, tr_len) : 24'd0
+      );
+      1: return w_ext(item, tr_kept ? x_verdict(tr_leaf, tr_seq, tr_sum) : 24'd0);
+      2: begin
+        valid = tr_kept && index < int'(tr_len);
+        ent   = tr_entries[index];
+        return w_ext(
+            item,
+            tr_kept ? x_entry(
+                tr_seq,
+                valid,
+                valid ? ent.node : 0,
+                index,
+                valid ? ent.has_y : 0,
+                valid ? ent.y : 0,
+                valid ? ent.x : 0) : 24'd0
+        );
+      end
+      3: return w_ext(item, x_irq(irq_out, irq_mask, irq_status));
+      4: return w_ext(item, per_period);
+      5: return w_ext(item, per_done);
+      6: return w_ext(item, per_failed);
+      7: return w_ext(item, per_over);
+      default:
+      return w_ext(
+          item,
+          x_state2(
+              per_active,
+              per_pending,
+              per_stop,
+              tr_mode,
+              tr_kept,
+              tr_frozen,
+              tr_recording,
+              per_count)
+      );
+    endcase
+  endfunction
+
+  // The bits of a READ_EXT word the specification fixes: a TRACE_ENTRY shows its entry's node,
+  // symbol and response only while valid, and its index only while a trace is kept. The mode
+  // field of a TRACE_HDR with no trace kept ("every other field is 0") is compared in read_ext
+  // only (strict_empty_hdr), so that the other tests go on checking everything else.
+  function automatic logic [31:0] ext_mask(logic [31:0] word);
+    logic [31:0] mask;
+    mask = '1;
+    if (word[23:20] == 4'd0 && !tr_kept && !strict_empty_hdr) mask[23:22] = '0;
+    if (word[23:20] == 4'd2) begin
+      if (!tr_kept) mask[14:10] = '0;
+      else if (!(int'(word[4:0]) < int'(tr_len))) begin
+        mask[20:16] = '0;
+        mask[8:0]   = '0;
+      end
+    end
+    return mask;
   endfunction
 
   // The word of a READ of a bank item, from the read port's answer.
@@ -1168,7 +1531,16 @@ module tb_cmd_rx #(
             lin_if.row_wr,
             lin_if.inj_arm,
             val_if.start,
-            val_if.rd_req
+            val_if.rd_req,
+            trace_if.mode_wr,
+            irq_if.mask_wr,
+            irq_if.clr,
+            per_if.period_wr,
+            per_if.arm,
+            per_if.abort,
+            evt_if.error_word,
+            evt_if.bank_error,
+            evt_if.validate_done
           },
           "control output"
       ));
@@ -1195,7 +1567,8 @@ module tb_cmd_rx #(
       // The word of a STATUS or of a READ not served by the read port, from this cycle's
       // levels: the cycle after the command was taken.
       if (rc_pending && !rc_cur.bank_item && cycle_now == rc_cur.take + 1) begin
-        expect_rep(local_report(rc_cur));
+        expect_rep(local_report(rc_cur), (rc_cur.word[31:28] == OP_EXT) ? ext_mask(rc_cur.word
+                   ) : '1);
         rc_pending = 1'b0;
       end
 
@@ -1265,11 +1638,31 @@ module tb_cmd_rx #(
                 ef.mask
                 ));
       end
+      if (per_if.arm && !walk_if.run_start) error("period_tmr's arm without run_start");
+      if (walk_if.run_abort !== per_if.abort)
+        error("ABORT's run_abort and period_tmr's abort not in the same cycle");
       if (walk_if.run_start) begin
         ef = pop_effect(EF_RUN, "run_start");
         if (max_seq < ef.seq) max_seq = ef.seq;
+        // A periodic RUN drives run_start with run_periodic and arm together (spec, "Command
+        // flow"); it is quiet whatever bit 12 says, so run_quiet is compared for plain RUNs.
+        if (walk_if.run_periodic !== ef.periodic || per_if.arm !== ef.periodic)
+          error($sformatf(
+                "run_start with run_periodic %0d and arm %0d, expected %0d",
+                walk_if.run_periodic,
+                per_if.arm,
+                ef.periodic
+                ));
+        if (ef.periodic && (per_if.arm_count !== ef.count || per_if.arm_stop !== ef.stop))
+          error($sformatf(
+                "arm count/stop %0d/%0d, expected %0d/%0d",
+                per_if.arm_count,
+                per_if.arm_stop,
+                ef.count,
+                ef.stop
+                ));
         if (walk_if.run_count !== ef.count || walk_if.budget !== ef.budget ||
-            walk_if.run_quiet !== ef.quiet)
+            (!ef.periodic && walk_if.run_quiet !== ef.quiet))
           error($sformatf(
                 "run_start count/budget/quiet %0d/%0d/%0d, expected %0d/%0d/%0d",
                 walk_if.run_count,
@@ -1287,6 +1680,26 @@ module tb_cmd_rx #(
       if (walk_if.fail_clr) begin
         ef = pop_effect(EF_FCLR, "fail_clr");
         if (max_seq < ef.seq) max_seq = ef.seq;
+      end
+      if (trace_if.mode_wr) begin
+        ef = pop_effect(EF_MODE, "mode_wr");
+        if (max_seq < ef.seq) max_seq = ef.seq;
+        void'(check_eq(trace_if.mode, ef.mode, "TRACE_MODE mode"));
+      end
+      if (irq_if.mask_wr) begin
+        ef = pop_effect(EF_MASK, "mask_wr");
+        if (max_seq < ef.seq) max_seq = ef.seq;
+        void'(check_eq(irq_if.mask, ef.irqbits, "IRQ_MASK mask"));
+      end
+      if (irq_if.clr) begin
+        ef = pop_effect(EF_CLR, "irq clr");
+        if (max_seq < ef.seq) max_seq = ef.seq;
+        void'(check_eq(irq_if.clr_bits, ef.irqbits, "IRQ_CLEAR bits"));
+      end
+      if (per_if.period_wr) begin
+        ef = pop_effect(EF_PERIOD, "period_wr");
+        if (max_seq < ef.seq) max_seq = ef.seq;
+        void'(check_eq(per_if.period, ef.period, "SET_PERIOD period"));
       end
       if (lin_if.inj_arm) begin
         ef = pop_effect(EF_INJ, "inj_arm");
@@ -1325,6 +1738,7 @@ module tb_cmd_rx #(
       end
       budget_prev = walk_if.budget;
       if (walk_if.busy) m_run_pending = 1'b0;
+      if (per_if.active) m_arm_pending = 1'b0;
 
       // Commit request: raised once per accepted SET_LIN, held with its k until commit_ack,
       // dropped in the next cycle; cmd_ready returns in the cycle after the acknowledge.
@@ -1387,6 +1801,29 @@ module tb_cmd_rx #(
                                          val_if.reason == VF_TABLE_PARITY));
       if (walk_if.fail_clr) m_be = 1'b0;
       if (be_set) m_be = 1'b1;
+      // The interrupt events cmd_rx owns (spec, "irq_ctl"): BANK_ERROR at the edge BE is set,
+      // VALIDATE_DONE with the validator's done, ERROR at the edge an error word is loaded, so
+      // in the cycle before a new error word is first valid.
+      void'(check_eq(evt_if.bank_error, be_set, "irq BANK_ERROR event"));
+      void'(check_eq(evt_if.validate_done, val_if.done, "irq VALIDATE_DONE event"));
+      // The ERROR event's cycle is compared strictly in irq_events; the other tests compare
+      // counts, one event per error word, at most one apart at any time.
+      if (!rst_prev) begin
+        error_evt_prev = 1'b0;
+        err_balance = 0;
+      end
+      new_err_word = rep_if.valid && !rep_hold_prev && rep_if.data[31:28] == 4'h4;
+      if (strict_error_evt)
+        void'(check_eq(
+            error_evt_prev,
+            new_err_word,
+            "irq ERROR event in the cycle before its error word is first valid"
+        ));
+      err_balance = err_balance + int'(evt_if.error_word) - int'(new_err_word);
+      if (err_balance > 1 || err_balance < -1)
+        error($sformatf("ERROR events and error words apart by %0d", err_balance));
+      error_evt_prev = evt_if.error_word;
+      if (evt_if.error_word) n_error_evt++;
       if (walk_if.bank_err_evt) m_valid[m_active] = 1'b0;
 
       // Validator answer: the report follows, and the checked bank's flag takes the result.
@@ -1408,9 +1845,11 @@ module tb_cmd_rx #(
         end else begin
           exp_rep_seen = 1'b1;
           if (rep_if.ready) begin
+            logic [31:0] mask;
             word = exp_rep.pop_front();
+            mask = exp_rep_mask.pop_front();
             rep_log.push_back(rep_if.data);
-            void'(check_eq(rep_if.data, word, "report word"));
+            void'(check_eq(rep_if.data & mask, word & mask, "report word"));
             if (stall_kind == S_REP || stall_kind == S_VAL) begin
               stall_kind = S_NONE;
               reopen_pending = 1'b1;
@@ -1491,8 +1930,9 @@ module tb_cmd_rx #(
   function automatic logic [31:0] c_validate(bit active);
     return {OP_VALIDATE, 27'd0, active};
   endfunction
-  function automatic logic [31:0] c_run(int n, bit quiet = 1'b0);
-    return {OP_RUN, 15'd0, quiet, 4'd0, 8'(n)};
+  function automatic logic [31:0] c_run(int n, bit quiet = 1'b0, bit periodic = 1'b0,
+                                        bit stop = 1'b0);
+    return {OP_RUN, 13'd0, stop, periodic, quiet, 4'd0, 8'(n)};
   endfunction
   function automatic logic [31:0] c_read(logic bk, logic [2:0] item, int row = 0, int node = 0,
                                          int y = 0, int x = 0);
@@ -1507,6 +1947,21 @@ module tb_cmd_rx #(
   function automatic logic [31:0] c_lin_test(int bits);
     return c_ext(SUB_LIN_TEST, bits);
   endfunction
+  function automatic logic [31:0] c_trace_mode(int mode);
+    return c_ext(SUB_TRACE_MODE, mode);
+  endfunction
+  function automatic logic [31:0] c_irq_mask(int mask);
+    return c_ext(SUB_IRQ_MASK, mask);
+  endfunction
+  function automatic logic [31:0] c_irq_clear(int bits);
+    return c_ext(SUB_IRQ_CLEAR, bits);
+  endfunction
+  function automatic logic [31:0] c_period(int period);
+    return c_ext(SUB_SET_PERIOD, period);
+  endfunction
+  function automatic logic [31:0] c_read_ext(int item, int index = 0);
+    return c_ext(SUB_READ_EXT, (item << 20) | index);
+  endfunction
 
   // Bits a command uses; the others are reserved and must be ignored.
   function automatic logic [31:0] used_bits(logic [31:0] word);
@@ -1520,9 +1975,17 @@ module tb_cmd_rx #(
       OP_ROW: return 32'hF7FF_FFFF;
       OP_LIN: return 32'hF000_000F;
       OP_VALIDATE: return 32'hF000_0001;
-      OP_RUN: return 32'hF000_10FF;
+      OP_RUN: return word[13] ? 32'hF000_70FF : 32'hF000_30FF;
       OP_READ: return 32'hFFFF_FF00;
-      OP_EXT: return (word[27:24] == SUB_LIN_TEST) ? 32'hFF00_00FF : 32'hFF00_0000;
+      OP_EXT:
+      case (word[27:24])
+        SUB_LIN_TEST: return 32'hFF00_00FF;
+        SUB_TRACE_MODE: return 32'hFF00_0003;
+        SUB_IRQ_MASK, SUB_IRQ_CLEAR: return 32'hFF00_FFFF;
+        SUB_SET_PERIOD: return 32'hFFFF_FFFF;
+        SUB_READ_EXT: return 32'hFFF0_001F;
+        default: return 32'hFF00_0000;
+      endcase
       default: return 32'hF000_0000;
     endcase
   endfunction
@@ -1591,7 +2054,9 @@ module tb_cmd_rx #(
       );
       OP_LIN: word = c_lin(legal ? rnd(0, K_MAX) : rnd(0, 15));
       OP_VALIDATE: word = c_validate(1'(rnd(0, 1)));
-      OP_RUN: word = c_run(legal ? rnd(1, 2 ** RUN_W - 1) : rnd(0, 255), 1'(rnd(0, 1)));
+      OP_RUN:
+      word = c_run(legal ? rnd(1, 2 ** RUN_W - 1) : rnd(0, 255), 1'(rnd(0, 1)), rnd(0, 3) == 0,
+                   1'(rnd(0, 1)));
       OP_READ:
       word = c_read(
           1'(rnd(
@@ -1620,8 +2085,17 @@ module tb_cmd_rx #(
       );
       OP_EXT: begin
         int sub;
-        sub  = (rnd(0, 99) < 80) ? rnd(0, 1) : rnd(2, 15);
-        word = c_ext(sub, legal ? rnd(1, 2 ** L - 1) : rnd(0, 255));
+        sub = (rnd(0, 99) < 85) ? rnd(0, 6) : rnd(SUB_FIRST_UNKNOWN, 15);
+        case (sub)
+          SUB_TRACE_MODE: word = c_trace_mode(rnd(0, 3));
+          SUB_IRQ_MASK, SUB_IRQ_CLEAR:
+          word = c_ext(sub, legal ? rnd(0, 2 ** IRQ_BITS - 1) : rnd(0, 65535));
+          SUB_SET_PERIOD:
+          word = c_period(
+              legal ? rnd(PERIOD_MIN, 5000) : ((rnd(0, 1) == 1) ? rnd(0, 70) : $urandom()));
+          SUB_READ_EXT: word = c_read_ext(legal ? rnd(0, XI_LAST) : rnd(0, 15), rnd(0, 31));
+          default: word = c_ext(sub, legal ? rnd(1, 2 ** L - 1) : rnd(0, 255));
+        endcase
       end
       default: word = c_op(opc);
     endcase
@@ -1839,17 +2313,18 @@ module tb_cmd_rx #(
   endtask
 
   task automatic t_unknown_op();
-    // Opcode 0xF with sub-opcodes 2..15: UNKNOWN_OP naming the opcode and the sub-opcode.
+    // Opcode 0xF with sub-opcodes 7..15 (2..15 in 1.0; 2 to 6 are defined since 2.0): UNKNOWN_OP
+    // naming the opcode and the sub-opcode.
     rep_ready_pct = 50;
     for (int round = 0; round < 2; round++) begin
-      for (int sub = 2; sub < 16; sub++) begin
+      for (int sub = SUB_FIRST_UNKNOWN; sub < 16; sub++) begin
         logic [31:0] word;
         word = (round == 0) ? c_ext(sub) : {OP_EXT, 4'(sub), 24'($urandom())};
         send(word);
         send(c_op(OP_NOP));
       end
       wait_quiet();
-      for (int sub = 2; sub < 16; sub++)
+      for (int sub = SUB_FIRST_UNKNOWN; sub < 16; sub++)
       expect_log(w_err(R_UNKNOWN, OP_EXT, 4'(sub)), $sformatf("UNKNOWN_OP 0xF sub %0d", sub));
       expect_log_empty("unknown_op");
     end
@@ -2272,7 +2747,7 @@ module tb_cmd_rx #(
     rep_ready_pct = 5;
     gap_pct = 0;
     for (int i = 0; i < 40; i++) begin
-      send(c_ext(2, i));
+      send(c_ext(SUB_FIRST_UNKNOWN, i));
       send(c_op(OP_STATUS));
       send(c_run(0));
       send(c_read(0, IT_BUDGET));
@@ -2280,7 +2755,7 @@ module tb_cmd_rx #(
     end
     wait_quiet();
     for (int i = 0; i < 40; i++) begin
-      expect_log(32'h41F2_0000, "UNKNOWN_OP");
+      expect_log(32'h41F7_0000, "UNKNOWN_OP");
       expect_log(32'hC000_0000, "STATUS");
       expect_log(32'h42B0_0000, "RUN 0");
       expect_log(w_rbudget(BUDGET_RESET), "READ BUDGET");
@@ -2310,7 +2785,7 @@ module tb_cmd_rx #(
     repeat (10) @(posedge clk);
     // Reset with an error word and with a READ word held by back-pressure.
     rep_ready_pct = 0;
-    send(c_ext(3));
+    send(c_ext(SUB_FIRST_UNKNOWN));
     repeat (10) @(posedge clk);
     apply_reset(3);
     send(c_read(0, IT_LIN_K));
@@ -2701,7 +3176,7 @@ module tb_cmd_rx #(
         '{c_weight(0, 1, 1), w_err(R_ACTIVE, OP_WEIGHT, 0), "SET_WEIGHT active bank"},
         '{c_lin_test(0), w_err(R_RANGE, OP_EXT, 1), "LIN_TEST 0 while disarmed: RANGE"},
         '{c_lin_test(1), w_err(R_NOTARMED, OP_EXT, 1), "LIN_TEST while disarmed"},
-        '{c_ext(2, 24'hFFFFFF), w_err(R_UNKNOWN, OP_EXT, 2), "sub 2, all bits: UNKNOWN_OP"},
+        '{c_ext(7, 24'hFFFFFF), w_err(R_UNKNOWN, OP_EXT, 7), "sub 7, all bits: UNKNOWN_OP"},
         '{c_ext(15, 24'h000000), w_err(R_UNKNOWN, OP_EXT, 15), "sub 15: UNKNOWN_OP"},
         '{c_run(0), w_err(R_RANGE, OP_RUN, 0), "RUN 0 with no tree: RANGE"},
         '{c_run(1), w_err(R_NOTREE, OP_RUN, 0), "RUN with no tree"},
@@ -2778,6 +3253,278 @@ module tb_cmd_rx #(
       if (i % 5 == 0) send(c_lin_test(rnd(1, 3)));
     end
     wait_quiet();
+  endtask
+
+  // ---------------------------------------------------------------- tests of release 2.0
+  task automatic t_ext_cmds();
+    int start;
+    int took;
+    // TRACE_MODE, IRQ_MASK, IRQ_CLEAR and SET_PERIOD leave cmd_ready high: one word per cycle,
+    // each strobe in the cycle after its word with that word's payload (monitor).
+    gap_pct = 0;
+    for (int i = 0; i < 200; i++) begin
+      case (i % 4)
+        0: send(with_reserved(c_trace_mode(i % 4)));
+        1: send(with_reserved(c_irq_mask(rnd(0, 2 ** IRQ_BITS - 1))));
+        2: send(with_reserved(c_irq_clear(rnd(0, 2 ** IRQ_BITS - 1))));
+        default:
+        send(with_reserved(
+             c_period(
+                 (i % 3 == 0) ? PERIOD_MIN : ((i % 3 == 1) ? 24'hFF_FFFF : rnd(
+                     PERIOD_MIN, 1 << 23)))
+             ));
+      endcase
+    end
+    @(posedge clk);
+    start = cycle_now;
+    wait_drained();
+    took = cycle_now - start - 4;
+    $display("2.0 commands: 200 words in %0d cycles", took);
+    void'(check(took <= 210, "2.0 commands not at one word per cycle"));
+    expect_log_empty("2.0 command stream");
+    // Each command's effect shows in a READ_EXT right behind it.
+    send(c_period(12345));
+    send(c_read_ext(4));
+    send(c_irq_mask(9'h1A5));
+    send(c_read_ext(3));
+    send(c_trace_mode(2));
+    send(c_read_ext(8));
+    send(c_period(PERIOD_MIN));
+    send(c_read_ext(4));
+    wait_quiet();
+    expect_log(w_ext(4, 24'd12345), "PERIOD after SET_PERIOD");
+    expect_log(w_ext(3, x_irq(|(irq_status & 9'h1A5), 9'h1A5, irq_status)), "IRQ after IRQ_MASK");
+    expect_log(w_ext(8, x_state2(0, 0, per_stop, 2'd2, 0, 0, 0, per_count)),
+               "STATE2 after TRACE_MODE");
+    expect_log(32'h5400_0040, "PERIOD 64 (hand: 54000040)");
+  endtask
+
+  task automatic t_ext_range();
+    // IRQ_MASK and IRQ_CLEAR: a bit at or above 9; SET_PERIOD below 64; READ_EXT item above 8
+    // and a TRACE_ENTRY index at or above NODES. UNKNOWN_OP comes before RANGE.
+    send(c_irq_mask(9'h0F0));
+    send(c_period(1000));
+    wait_quiet();
+    for (int b = IRQ_BITS; b < 16; b++) begin
+      range_case(c_irq_mask((1 << b) | 1), $sformatf("IRQ_MASK bit %0d", b));
+      range_case(c_irq_clear((1 << b) | 2), $sformatf("IRQ_CLEAR bit %0d", b));
+    end
+    accept_case(c_irq_mask(9'h1FF), "IRQ_MASK all nine");
+    accept_case(c_irq_clear(9'h1FF), "IRQ_CLEAR all nine");
+    accept_case(c_irq_mask(9'h0F0), "IRQ_MASK 0F0");
+    range_case(c_period(0), "SET_PERIOD 0");
+    range_case(c_period(1), "SET_PERIOD 1");
+    range_case(c_period(PERIOD_MIN - 1), "SET_PERIOD 63");
+    range_case(with_reserved(c_period(0)), "SET_PERIOD 0");
+    accept_case(c_period(1000), "SET_PERIOD 1000");
+    for (int item = XI_LAST + 1; item < 16; item++)
+      range_case(c_read_ext(item), $sformatf("READ_EXT item %0d", item));
+    for (int index = NODES; index < 32; index++)
+      range_case(c_read_ext(2, index), $sformatf("READ_EXT TRACE_ENTRY index %0d", index));
+    for (int sub = SUB_FIRST_UNKNOWN; sub < 16; sub++) begin
+      send(c_ext(sub, 24'h000001));  // a payload that no 2.0 check would accept or refuse
+      wait_quiet();
+      expect_log(w_err(R_UNKNOWN, OP_EXT, 4'(sub)), $sformatf("sub %0d: UNKNOWN_OP", sub));
+    end
+    // The index is checked only for TRACE_ENTRY.
+    for (int item = 0; item <= XI_LAST; item++) begin
+      if (item == 2) continue;
+      send(c_read_ext(item, 31));
+      wait_quiet();
+      void'(check(
+          rep_log.size() == 1 && rep_log[0][31:28] == 4'h5,
+          $sformatf(
+              "READ_EXT item %0d with index 31 refused", item)
+      ));
+      rep_log.delete();
+    end
+    // A rejected word changes no unit's state: the period and the mask are as before.
+    send(c_read_ext(4));
+    send(c_read_ext(3));
+    wait_quiet();
+    expect_log(w_ext(4, 24'd1000), "PERIOD after rejected SET_PERIODs");
+    expect_log(w_ext(3, x_irq(|(irq_status & 9'h0F0), 9'h0F0, irq_status)),
+               "mask after rejected IRQ_MASKs");
+    $display("READ_EXT per item: %p", n_xread);
+  endtask
+
+  task automatic t_read_ext();
+    // Out of reset: period 2^24-1, nothing kept, every source masked (hand-built words).
+    send(c_read_ext(4));
+    send(c_read_ext(0));
+    send(c_read_ext(1));
+    send(c_read_ext(2, 0));
+    send(c_read_ext(3));
+    send(c_read_ext(5));
+    send(c_read_ext(8));
+    wait_quiet();
+    expect_log(32'h54FF_FFFF, "PERIOD after reset (hand: 54FFFFFF)");
+    expect_log(32'h5000_0000, "TRACE_HDR with nothing kept (hand: 50000000)");
+    expect_log(32'h5100_0000, "TRACE_VERDICT with nothing kept");
+    rep_log.pop_front();  // TRACE_ENTRY: the masked word is checked by the monitor
+    expect_log(32'h5300_0000, "IRQ after reset (hand: 53000000)");
+    expect_log(32'h5500_0000, "PER_DONE after reset");
+    expect_log(32'h5800_0000, "STATE2 after reset");
+    // With no trace kept every field but kept is 0, the mode too (spec, "Result words").
+    send(c_trace_mode(1));
+    wait_quiet();
+    strict_empty_hdr = 1'b1;
+    send(c_read_ext(0));
+    wait_quiet();
+    strict_empty_hdr = 1'b0;
+    expect_log(32'h5000_0000, "TRACE_HDR in FIRST_FAIL with nothing kept (hand: 50000000)");
+    send(c_trace_mode(0));
+    wait_quiet();
+    // A kept trace and unit levels set by the bench: every item and every entry, from the
+    // models' values (monitor).
+    @(negedge clk);
+    tr_kept = 1'b1;
+    tr_frozen = 1'b1;
+    tr_mode = 2'd1;
+    tr_seq = 2'd3;
+    tr_status = 3'd6;
+    tr_leaf = VAL_W'(2 ** VAL_W - 1);
+    tr_sum = SUM_W'(2 ** SUM_W - 2);
+    tr_len = STEP_W'((NODES > 3) ? NODES - 3 : 1);
+    tr_index = RUN_W'(2 ** RUN_W - 1);
+    tr_recording = 1'b1;
+    for (int i = 0; i < NODES; i++) tr_entries[i] = tr_entry_t'($urandom());
+    irq_status = 9'h155;
+    per_done   = 24'hFF_FFFF;
+    per_failed = 24'h12_3456;
+    per_over   = 24'h00_0001;
+    for (int i = 0; i < NODES; i++) send(c_read_ext(2, i));
+    for (int item = 0; item <= XI_LAST; item++) send(c_read_ext(item, NODES - 1));
+    wait_quiet();
+    rep_log.delete();
+    // Random levels and traces, READ_EXT between random commands.
+    env_random = 1'b1;
+    status_spacing = 1'b1;
+    rep_ready_pct = 50;
+    tr_keep_pm = 50;
+    per_end_pm = 10;
+    for (int i = 0; i < 300; i++) begin
+      send(c_read_ext(rnd(0, XI_LAST), rnd(0, NODES - 1)));
+      if (i % 3 == 0) send(random_cmd());
+    end
+    wait_quiet();
+    $display("READ_EXT per item: %p", n_xread);
+    for (int item = 0; item <= XI_LAST; item++)
+      void'(check(n_xread[item] >= 20, $sformatf("READ_EXT item %0d too rarely", item)));
+  endtask
+
+  task automatic t_periodic();
+    case_t cases[$];
+    int taken;
+    make_active_valid();
+    run_len_min = 300;
+    run_len_max = 300;
+    // A periodic RUN: run_start with run_periodic, and arm with its count and stop (monitor).
+    send(c_run(5, 1'b0, 1'b1, 1'b1));
+    wait_drained();
+    void'(check(per_if.active === 1'b1, "periodic check not armed"));
+    cases = '{
+        '{c_run(0, 1'b0, 1'b1), w_err(R_RANGE, OP_RUN, 0), "periodic RUN 0: RANGE first"},
+        '{c_run(1), w_err(R_PERIODIC, OP_RUN, 0), "RUN while a check is active"},
+        '{c_run(2, 1'b1), w_err(R_PERIODIC, OP_RUN, 0), "quiet RUN while a check is active"},
+        '{c_run(3, 1'b0, 1'b1), w_err(R_PERIODIC, OP_RUN, 0), "periodic RUN while active"},
+        '{c_read_ext(8), w_ext(8, x_state2(1, 0, 1, 0, 0, 0, 0, 5)), "STATE2 of the check"}
+    };
+    run_cases(cases);
+    // Every other command runs during the check: writes, VALIDATE, READ, STATUS, SWAP.
+    push_val(1'b1, 0, 0, 4);
+    send(c_node(0, 1, 0, 1));
+    send(c_validate(1'b0));
+    send(c_read(0, IT_NODE, 0, 1));
+    send(c_op(OP_SWAP));
+    send(c_op(OP_STATUS));
+    wait_drained();
+    expect_log(w_val(1'b1, 1'b0, 1'b0, 4'd0, 0, 4), "VALIDATE during the check");
+    void'(rep_log.pop_front());
+    void'(check(rep_log.size() == 1 && rep_log[0][31:30] == 2'b11, "STATUS during the check"));
+    rep_log.delete();
+    // PERIODIC before NO_TREE: the active bank loses its flag while the check runs.
+    be_force_at = cycle_now + 3;
+    repeat (6) @(posedge clk);
+    cases = '{'{c_run(1), w_err(R_PERIODIC, OP_RUN, 0), "RUN, check active, no tree"}};
+    run_cases(cases);
+    // ABORT drives run_abort and period_tmr's abort together; the check ends at once, the RUN
+    // still runs (the walker model ends it two cycles later), so a RUN right behind is BUSY.
+    // A RUN taken in the strobe cycle still sees the check active: PERIODIC.
+    gap_pct = 0;
+    send(c_op(OP_ABORT));
+    send(c_op(OP_NOP));
+    send(c_run(1));
+    wait_drained();
+    void'(check(per_if.active === 1'b0, "ABORT did not end the check"));
+    expect_log(w_err(R_BUSY, OP_RUN, 0), "RUN two cycles after ABORT, RUN still going");
+    wait_quiet();
+    make_active_valid();
+    gap_pct = 0;
+    send(c_run(2, 1'b0, 1'b1));
+    wait_drained();
+    send(c_op(OP_ABORT));
+    send(c_run(1));
+    wait_drained();
+    expect_log(w_err(R_PERIODIC, OP_RUN, 0), "RUN in the cycle of the aborts: still active");
+    wait_quiet();
+    make_active_valid();
+    // A RUN in the cycle after an accepted periodic RUN word: PERIODIC (before BUSY).
+    run_len_min = 30;
+    run_len_max = 30;
+    gap_pct = 0;
+    send(c_run(2, 1'b0, 1'b1));
+    send(c_run(1));
+    wait_drained();
+    expect_log(w_err(R_PERIODIC, OP_RUN, 0), "RUN right behind a periodic RUN word");
+    send(c_op(OP_ABORT));
+    wait_quiet();
+    // A periodic RUN with stop = 0 and the quiet and reserved bits at random.
+    for (int i = 0; i < 8; i++) begin
+      send(with_reserved(c_run(rnd(1, 2 ** RUN_W - 1), 1'(rnd(0, 1)), 1'b1, 1'(i % 2))));
+      repeat (rnd(1, 40)) @(posedge clk);
+      send(c_op(OP_ABORT));
+      wait_quiet();
+    end
+    expect_log_empty("periodic RUNs");
+    // ABORT with nothing running: the strobes are optional; both or neither (monitor).
+    send(c_op(OP_ABORT));
+    wait_quiet();
+    $display("PERIODIC errors: %0d", n_periodic_err);
+  endtask
+
+  task automatic t_irq_events();
+    int errors_before;
+    // ERROR: one event per error word, in the cycle before the word (monitor); VALIDATE_DONE
+    // with done; BANK_ERROR at the edge BE is set.
+    for (int i = 0; i < 10; i++) begin
+      push_val(1'(i % 2), (i % 2) ? 0 : (i % 3 == 0 ? VF_PARITY : 1), i % NODES, 0);
+      send(c_validate(1'(i % 3 == 0)));
+    end
+    wait_quiet();
+    rep_log.delete();
+    make_active_valid();
+    be_force_at = cycle_now + 3;
+    repeat (6) @(posedge clk);
+    send(c_op(OP_STATUS));
+    wait_quiet();
+    expect_log(w_status(1, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0), "STATUS after a bank error");
+    errors_before = n_error_evt;
+    strict_error_evt = 1'b1;
+    rep_ready_pct = 30;
+    for (int i = 0; i < 20; i++) begin
+      send(c_ext(rnd(SUB_FIRST_UNKNOWN, 15)));
+      send(c_period(rnd(0, PERIOD_MIN - 1)));
+      send(c_op(OP_SWAP));
+      send(c_op(OP_NOP));
+    end
+    wait_quiet();
+    void'(check(
+        n_error_evt == errors_before + 60,
+        $sformatf(
+            "%0d ERROR events for 60 error words", n_error_evt - errors_before)
+    ));
+    rep_log.delete();
   endtask
 
   // The bench's result word layouts against the package's word builders, which the RTL uses:
@@ -2887,6 +3634,11 @@ module tb_cmd_rx #(
     status_spacing = 1'b0;
     be_force_at = -1;
     nok_force_at = -1;
+    per_end_pm = 20;
+    tr_keep_pm = 20;
+    strict_error_evt = 1'b0;
+    strict_empty_hdr = 1'b0;
+    err_balance = 0;
     max_reopen = 0;
     commit_wait_max = 0;
     n_probes = 0;
@@ -2925,9 +3677,17 @@ module tb_cmd_rx #(
       "check_order": t_check_order();
       "commit_wait": t_commit_wait();
       "layouts": t_layouts();
+      "ext_cmds": t_ext_cmds();
+      "ext_range": t_ext_range();
+      "read_ext": t_read_ext();
+      "periodic": t_periodic();
+      "irq_events": t_irq_events();
       default: fatal_error($sformatf("unknown test %s", test_name));
     endcase
     wait_drained();
+    void'(check(
+        err_balance == 0, $sformatf("%0d ERROR events without an error word", err_balance)
+    ));
     $display("commands taken per opcode: %p", n_taken);
     $display("accepted per opcode: %p", n_accept);
     $display("errors per reason: %p, per 0xF sub-opcode: %p", n_err, n_sub_err);

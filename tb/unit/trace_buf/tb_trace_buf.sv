@@ -346,6 +346,14 @@ module tb_trace_buf #(
                 m_kbuf.size(),
                 m_kept)
         ));
+        // cmd_rx's READ_EXT word shows 0 there (spec, "Result words"); the interface carries it.
+        void'(check_eq(
+            {
+              ctl_if.entry_node, ctl_if.entry_x, ctl_if.entry_y, ctl_if.entry_has_y
+            },
+            '0,
+            "entry fields not 0 outside the kept trace"
+        ));
         n_reads_invalid++;
       end
 
