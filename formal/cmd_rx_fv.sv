@@ -1,6 +1,7 @@
 // cmd_rx_fv: formal environment of cmd_rx: any command stream and any res back-pressure; the units
 // answer as their interfaces promise (done once per start, rd_ack the cycle after rd_req,
-// acknowledges only while requested, the pointer moving only at a swap) and are otherwise free.
+// acknowledges only while requested, the pointer moving only at a swap) and are otherwise free,
+// the periodic check's active level included.
 module cmd_rx_fv
   import twig_seq_pkg::*;
 #(
@@ -32,7 +33,8 @@ module cmd_rx_fv
     input logic walk_fail,
     input logic commit_ack,
     input logic lin_armed,
-    input logic lin_alarm
+    input logic lin_alarm,
+    input logic per_active
 );
   ctl_bank_if #(
       .X_W(X_W),
@@ -59,6 +61,17 @@ module cmd_rx_fv
       .K_MAX(K_MAX)
   ) lin ();
   word_stream_if rep ();
+  ctl_per_if #(.RUN_W(RUN_W)) per ();
+  ctl_trace_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) trace ();
+  ctl_irq_if irq ();
+  irq_evt_if evt ();
   logic cmd_ready;
 
   cmd_rx #(
@@ -81,6 +94,10 @@ module cmd_rx_fv
       .val(val.ctl),
       .walk(walk.ctl),
       .lin(lin.ctl),
+      .per(per.ctl),
+      .trace(trace.ctl),
+      .irq(irq.ctl),
+      .evt(evt.cmd),
       .rep(rep.src)
   );
 
@@ -123,6 +140,32 @@ module cmd_rx_fv
   assign lin.inj_armed = 1'b0;
   assign lin.inj_pending_bits = '0;
   assign rep.ready = rep_ready;
+  assign per.active = per_active;
+  assign per.pending = 1'b0;
+  assign per.stop = 1'b0;
+  assign per.count = '0;
+  assign per.period_q = '0;
+  assign per.periods_done = '0;
+  assign per.periods_failed = '0;
+  assign per.overruns = '0;
+  assign trace.mode_q = '0;
+  assign trace.kept = 1'b0;
+  assign trace.frozen = 1'b0;
+  assign trace.recording = 1'b0;
+  assign trace.seq = '0;
+  assign trace.hdr_status = '0;
+  assign trace.hdr_leaf = '0;
+  assign trace.hdr_weight_sum = '0;
+  assign trace.hdr_length = '0;
+  assign trace.hdr_index = '0;
+  assign trace.entry_valid = 1'b0;
+  assign trace.entry_node = '0;
+  assign trace.entry_x = '0;
+  assign trace.entry_y = '0;
+  assign trace.entry_has_y = 1'b0;
+  assign irq.status_q = '0;
+  assign irq.mask_q = '0;
+  assign irq.irq = 1'b0;
 
   logic started = 1'b0;
   logic val_busy_q;  // a start is out and its done not yet seen

@@ -10,17 +10,22 @@ module cmd_rx_props
     input logic cmd_ready,
     input logic [CMD_W-1:0] cmd_data,
     input logic active_bank,
-    input logic [9:0] strobes,  // every strobe and request level cmd_rx drives into the units
+    input logic [15:0] strobes,  // every strobe and request level cmd_rx drives into the units
     input logic wr_valid,
     input logic rep_valid,
     input logic rep_ready,
-    input logic [CMD_W-1:0] rep_data
+    input logic [CMD_W-1:0] rep_data,
+    input logic run_start,
+    input logic run_periodic,
+    input logic arm,
+    input logic run_abort,
+    input logic per_abort
 );
   logic cmd_take;
   logic rep_take;
   logic [OPC_W-1:0] opcode;
   logic [F_SUB_W-1:0] sub;
-  logic always_reports;  // VALIDATE, STATUS, READ and unknown opcodes answer with one word
+  logic always_reports;  // VALIDATE, STATUS, READ, READ_EXT and unknown opcodes answer with one word
   logic unknown;
   logic bank_write;
   logic rep_is_error;
@@ -29,12 +34,13 @@ module cmd_rx_props
   assign rep_take = rep_valid && rep_ready;
   assign opcode = cmd_data[31:28];
   assign sub = cmd_data[27:24];
-  assign unknown = (opcode == OPC_EXT) && (sub != SUB_CLEAR_FAIL) && (sub != SUB_LIN_TEST);
+  assign unknown = (opcode == OPC_EXT) && (sub > SUB_READ_EXT);
   assign always_reports = unknown || (opcode == OPC_VALIDATE) || (opcode == OPC_STATUS)
-      || (opcode == OPC_READ);
+      || (opcode == OPC_READ) || ((opcode == OPC_EXT) && (sub == SUB_READ_EXT));
   assign bank_write = (opcode inside {OPC_CLEAR, OPC_SET_WEIGHT, OPC_SET_YALPHA, OPC_WR_NODE,
                                       OPC_WR_BRANCH});
-  assign rep_is_error = (rep_data[31:30] == RTYPE_ERROR);
+  // An error word, not an extended report (type 1, sub-type 0).
+  assign rep_is_error = (rep_data[31:30] == RTYPE_ERROR) && (rep_data[29:28] == RSUB_ERROR);
 
   // Per command, from its take to the next take: the words it gave and whether it acted.
   logic in_reset_q;
@@ -102,6 +108,12 @@ module cmd_rx_props
       && rep_data[27:24] == ERR_UNKNOWN_OP)));
   a_fv_active_write_not_sent :
   assert property (@(posedge clk) !rst_n || in_reset_q || !(wr_valid && active_write_q));
+
+  // A periodic RUN drives run_start with run_periodic and the arm together; ABORT both aborts.
+  a_fv_arm_with_periodic_start :
+  assert property (@(posedge clk) !rst_n || (arm == (run_start && run_periodic)));
+  a_fv_aborts_together :
+  assert property (@(posedge clk) !rst_n || (run_abort == per_abort));
 endmodule
 
 bind cmd_rx cmd_rx_props u_cmd_rx_props (
@@ -121,10 +133,21 @@ bind cmd_rx cmd_rx_props u_cmd_rx_props (
       walk.fail_clr,
       lin.row_wr,
       lin.commit,
-      lin.inj_arm
+      lin.inj_arm,
+      trace.mode_wr,
+      irq.mask_wr,
+      irq.clr,
+      per.period_wr,
+      per.arm,
+      per.abort
     }),
     .wr_valid(bank.wr_valid),
     .rep_valid(rep.valid),
     .rep_ready(rep.ready),
-    .rep_data(rep.data)
+    .rep_data(rep.data),
+    .run_start(walk.run_start),
+    .run_periodic(walk.run_periodic),
+    .arm(per.arm),
+    .run_abort(walk.run_abort),
+    .per_abort(per.abort)
 );
