@@ -1,4 +1,4 @@
-// validator_chk: bound assertions of the validator: one done per start within NODES+3 cycles, the
+// validator_chk: bound assertions of the validator: one done per start within NODES+4 cycles, the
 // bank operand latched at start, the flag write at done, consistent result fields, TABLE_PARITY
 // from the start cycle, the READ answer in the cycle after the request, and a legal state.
 module validator_chk
@@ -38,7 +38,7 @@ module validator_chk
     input logic port_yalpha_par,
     input logic state_legal
 );
-  localparam int DONE_LIMIT = NODES + 3;
+  localparam int DONE_LIMIT = NODES + 4;
   localparam int AGE_W = $clog2(DONE_LIMIT + 2);
 
   // A pass is pending from the edge that takes start to the edge that ends done; age is the

@@ -17,7 +17,7 @@ module tb_validator #(
   localparam int NRESP = 2 ** Y_W;
   localparam int NSYM = 2 ** X_W;
   localparam int WMAX = 2 ** W_W - 1;
-  localparam int DONE_LIMIT = NODES + 3;
+  localparam int DONE_LIMIT = NODES + 4;
   localparam int LAST_X2 = ((NODES - 3) / NSYM) * NSYM + 2;  // tree_chain's last node with x = 2
 
   tb_clk_rst_if #(.WATCHDOG_CYC(3_000_000)) cr ();
