@@ -3415,31 +3415,35 @@ module tb_cmd_rx #(
 
   task automatic t_periodic();
     case_t cases[$];
-    int taken;
+    int n5;
+    int n2;
+    // RUN counts legal at every RUN_W.
+    n5 = (2 ** RUN_W - 1 < 5) ? 2 ** RUN_W - 1 : 5;
+    n2 = (2 ** RUN_W - 1 < 2) ? 1 : 2;
     make_active_valid();
     run_len_min = 300;
     run_len_max = 300;
     // A periodic RUN: run_start with run_periodic, and arm with its count and stop (monitor).
-    send(c_run(5, 1'b0, 1'b1, 1'b1));
+    send(c_run(n5, 1'b0, 1'b1, 1'b1));
     wait_drained();
     void'(check(per_if.active === 1'b1, "periodic check not armed"));
     cases = '{
         '{c_run(0, 1'b0, 1'b1), w_err(R_RANGE, OP_RUN, 0), "periodic RUN 0: RANGE first"},
         '{c_run(1), w_err(R_PERIODIC, OP_RUN, 0), "RUN while a check is active"},
-        '{c_run(2, 1'b1), w_err(R_PERIODIC, OP_RUN, 0), "quiet RUN while a check is active"},
-        '{c_run(3, 1'b0, 1'b1), w_err(R_PERIODIC, OP_RUN, 0), "periodic RUN while active"},
-        '{c_read_ext(8), w_ext(8, x_state2(1, 0, 1, 0, 0, 0, 0, 5)), "STATE2 of the check"}
+        '{c_run(n2, 1'b1), w_err(R_PERIODIC, OP_RUN, 0), "quiet RUN while a check is active"},
+        '{c_run(n2, 1'b0, 1'b1), w_err(R_PERIODIC, OP_RUN, 0), "periodic RUN while active"},
+        '{c_read_ext(8), w_ext(8, x_state2(1, 0, 1, 0, 0, 0, 0, n5)), "STATE2 of the check"}
     };
     run_cases(cases);
     // Every other command runs during the check: writes, VALIDATE, READ, STATUS, SWAP.
-    push_val(1'b1, 0, 0, 4);
+    push_val(1'b1, 0, 0, 1);
     send(c_node(0, 1, 0, 1));
     send(c_validate(1'b0));
     send(c_read(0, IT_NODE, 0, 1));
     send(c_op(OP_SWAP));
     send(c_op(OP_STATUS));
     wait_drained();
-    expect_log(w_val(1'b1, 1'b0, 1'b0, 4'd0, 0, 4), "VALIDATE during the check");
+    expect_log(w_val(1'b1, 1'b0, 1'b0, 4'd0, 0, 1), "VALIDATE during the check");
     void'(rep_log.pop_front());
     void'(check(rep_log.size() == 1 && rep_log[0][31:30] == 2'b11, "STATUS during the check"));
     rep_log.delete();
@@ -3461,7 +3465,7 @@ module tb_cmd_rx #(
     wait_quiet();
     make_active_valid();
     gap_pct = 0;
-    send(c_run(2, 1'b0, 1'b1));
+    send(c_run(n2, 1'b0, 1'b1));
     wait_drained();
     send(c_op(OP_ABORT));
     send(c_run(1));
@@ -3473,7 +3477,7 @@ module tb_cmd_rx #(
     run_len_min = 30;
     run_len_max = 30;
     gap_pct = 0;
-    send(c_run(2, 1'b0, 1'b1));
+    send(c_run(n2, 1'b0, 1'b1));
     send(c_run(1));
     wait_drained();
     expect_log(w_err(R_PERIODIC, OP_RUN, 0), "RUN right behind a periodic RUN word");
