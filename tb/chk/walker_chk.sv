@@ -329,7 +329,8 @@ module walker_chk
       .valid(x_valid),
       .ready(x_ready),
       .data(x_data),
-      .drop_ok((st_wait_x && (step_age == TIMEOUT_CYC)) || (first_cycle && !fault_none))
+      .drop_ok((st_wait_x && (step_age == TIMEOUT_CYC)) || (first_cycle && !fault_none) ||
+               (st_wait_x && copies_bad))
   );
 
   stream_chk #(
@@ -391,7 +392,9 @@ module walker_chk
       st_verdict && verdict_ready |=> st_idle || st_summary);
 
   a_summary_taken_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) summary_taken |=> st_idle && !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) summary_taken |=> st_idle && (!busy || $past(
+      per_active
+  )));
 
   // ---------------------------------------------------------------- one verdict per experiment
   a_one_experiment_at_a_time :
@@ -469,8 +472,8 @@ module walker_chk
 
   a_no_early_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      waiting && (step_age < TIMEOUT_CYC) && !resp_accept && !(first_cycle && !fault_none)
-      |=> waiting);
+      waiting && (step_age < TIMEOUT_CYC) && !resp_accept && !(first_cycle && !fault_none) &&
+      !copies_bad |=> waiting);
 
   // ---------------------------------------------------------------- parity checks
   // A parity fault in an entered node's copy, its weight or the alphabet ends the experiment
@@ -756,7 +759,7 @@ module walker_chk
 
   a_start_takes_one_repeat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start && !run_start |=> repeats_left == $past(
+      start && !run_start && !per_start |=> repeats_left == $past(
       repeats_left
   ) - RUN_W'(1));
 

@@ -106,6 +106,7 @@ module tb_walker #(
   // Stored bits of both banks. A parity bit is the XOR of its item as written; *_flip marks an
   // item whose stored bits no longer match it (a single-bit upset), so its parity check fails.
   int b_used[2][NODES];
+  bit b_written[2][NODES];  // written since the last CLEAR: its slots hold stored bits
   int b_sym[2][NODES];
   int b_sync[2][NODES];
   bit b_hflip[2][NODES];
@@ -145,7 +146,7 @@ module tb_walker #(
     wb.rd_hdr_par = par_of((b_used[bank][node] << (X_W + 1)) | (b_sync[bank][node] << X_W) |
                            b_sym[bank][node], X_W + 2) ^ b_hflip[bank][node];
     for (int r = 0; r < NRESP; r++) begin
-      if (b_used[bank][node] != 0) begin
+      if (b_used[bank][node] != 0 || b_written[bank][node]) begin
         wb.rd_kind[r] = 2'(b_kind[bank][node][r]);
         wb.rd_value[r] = VAL_W'(b_value[bank][node][r]);
         wb.rd_br_par[r] = par_of((b_kind[bank][node][r] << VAL_W) | b_value[bank][node][r],
@@ -279,6 +280,7 @@ module tb_walker #(
   // ================================================================ reference walker
   int ex_x[NODES+1];  // symbols presented, in order
   int ex_node[NODES+1];  // node of each presented step
+  int ex_sync[NODES+1];  // its sync flag as the walker entered it (start read or candidate)
   int ex_sum_before[NODES+1];  // weight sum before each presented step's symbol
   int ex_nx;
   int ex_steps;  // symbols applied
@@ -363,6 +365,7 @@ module tb_walker #(
       if (plan.sx != 0 || plan.lat != 1 || plan.mute) ex_fast = 1'b0;
       ex_x[ex_nx] = sym;
       ex_node[ex_nx] = node;
+      ex_sync[ex_nx] = h_sync;
       ex_sum_before[ex_nx] = sum;
       ex_nx++;
       if (h_bad || copies_bad || slots_bad(bk, node)) begin
@@ -888,7 +891,8 @@ module tb_walker #(
     if (cw.fail !== fail_exp || fail_out !== fail_exp)
       fail($sformatf("fail %b / ctl.fail %b, expected %b", fail_out, cw.fail, fail_exp));
     if (in_exp && wb.walker_idle) fail("walker_idle high during an experiment");
-    if (ms == MS_IDLE && !cw.run_start && !wb.walker_idle) fail("walker_idle low while idle");
+    if (ms == MS_IDLE && !cw.run_start && !wp.start && !wb.walker_idle)
+      fail("walker_idle low while idle");
     if (ms == MS_GAP && swap_req && rep > 0 && wb.active_validated && !cw.run_abort &&
         !wb.walker_idle)
       fail("walker_idle low at an experiment boundary with a swap pending");
@@ -1221,8 +1225,13 @@ module tb_walker #(
     cand_dep_mask = 0;
     if (int'(wb.rd_node) != node)
       fail($sformatf("entry cycle: main port node %0d, expected %0d", wb.rd_node, node));
+    // A node never written (entered through an upset used bit) has no stored slots to compare.
+    if (b_used[bk][node] == 0 && !b_written[bk][node]) begin
+      cap_step = -1;
+      return;
+    end
     for (int r = 0; r < NRESP; r++) begin
-      int br = (b_sync[bk][node] != 0) ? 0 : r;
+      int br = (ex_sync[step_index] != 0) ? 0 : r;
       int value = b_value[bk][node][br];
       cap_kind[r] = b_kind[bk][node][br];
       cap_value[r] = value;
@@ -1427,10 +1436,11 @@ module tb_walker #(
   // ================================================================ trees, upsets and machines
   // An unused node's header is all-zero with good parity (reset, CLEAR).
   function automatic void unuse(input int bk, input int index);
-    b_used[bk][index]  = 0;
-    b_sym[bk][index]   = 0;
-    b_sync[bk][index]  = 0;
+    b_used[bk][index] = 0;
+    b_sym[bk][index] = 0;
+    b_sync[bk][index] = 0;
     b_hflip[bk][index] = 1'b0;
+    b_written[bk][index] = 1'b0;
   endfunction
 
   function automatic void tree_clear(input int bk);
@@ -1452,10 +1462,11 @@ module tb_walker #(
 
   // WR_NODE: used, symbol and sync; every slot NONE, value 0.
   function automatic void node(input int bk, input int index, input int sym, input int sync = 0);
-    b_used[bk][index]  = 1;
-    b_sym[bk][index]   = sym;
-    b_sync[bk][index]  = sync;
+    b_used[bk][index] = 1;
+    b_sym[bk][index] = sym;
+    b_sync[bk][index] = sync;
     b_hflip[bk][index] = 1'b0;
+    b_written[bk][index] = 1'b1;
     for (int r = 0; r < NRESP; r++) begin
       b_kind[bk][index][r]  = int'(KIND_NONE);
       b_value[bk][index][r] = 0;
@@ -3437,6 +3448,474 @@ module tb_walker #(
     end
   endtask
 
+  // ================================================================ 2.0 tests
+  // A tree whose root and node 1 end in the branch kind under test on slot resp, built from the
+  // parameters alone (any set): weights 1 except the symbol of node 1 (heavy), all responses
+  // legal but resp_illegal. Kinds: 0 LEAF, 1 NONE, 2 CHILD used, 3 CHILD unused, 4 CHILD to
+  // itself, 5 CHILD over budget, 6 CHILD at or above NODES (where a value can hold it).
+  localparam int KINDS = 7;
+
+  function automatic bit kind_storable(input int kind);
+    if (kind == 6) return 2 ** VAL_W > NODES;
+    return 1'b1;
+  endfunction
+
+  function automatic void tree_kind(input int bk, input int kind, input int resp, input bit sync,
+                                    input int resp_illegal);
+    int heavy = NSYM - 1;
+    tree_clear(bk);
+    for (int s = 0; s < NSYM; s++) b_weight[bk][s] = 1;
+    b_weight[bk][heavy] = WMAX;
+    b_yalpha[bk] = (2 ** NRESP - 1) & ~((resp_illegal >= 0) ? (1 << resp_illegal) : 0);
+    for (int n = 0; n < 2; n++) begin
+      node(bk, n, (n == 1) ? heavy : 0, sync);
+      for (int r = 0; r < NRESP; r++) begin
+        int br = sync ? 0 : r;
+        int next = n + 1;
+        if (sync && r != 0) continue;
+        if (br != resp) begin
+          // Other slots: a leaf, so that only slot resp decides the outcome.
+          branch(bk, n, br, KIND_LEAF, (n + r) % (2 ** LABEL_W));
+          continue;
+        end
+        case (kind)
+          0: branch(bk, n, br, KIND_LEAF, (2 ** LABEL_W - 1) - n);
+          1: branch(bk, n, br, KIND_NONE, 0);
+          2, 5: branch(bk, n, br, KIND_CHILD, (next < NODES) ? next : n);
+          3: branch(bk, n, br, KIND_CHILD, (next < NODES) ? next : n);
+          4: branch(bk, n, br, KIND_CHILD, n);
+          default: branch(bk, n, br, KIND_CHILD, NODES);
+        endcase
+      end
+    end
+    // Kind 3: node 1 unused (the root's CHILD names it). Kind 5: node 1 weighs WMAX over the
+    // budget the test sets.
+    if (kind == 3) unuse(bk, 1);
+    if (NODES > 2 && kind == 2) begin
+      node(bk, 2, 0);
+      for (int r = 0; r < NRESP; r++) branch(bk, 2, r, KIND_LEAF, 3 % (2 ** LABEL_W));
+    end
+  endfunction
+
+  // Every branch kind with the response in the first possible cycle (x taken in the entry
+  // cycle, response in the next), at a plain and a sync node, for every response value, and an
+  // illegal response; the monitor checks every verdict, its cycle (2L+3, 2L+4 with CHECK), the
+  // candidate registers and the trace.
+  task automatic t_first_cycle();
+    peers_ready();
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (!kind_storable(kind)) begin
+        $display("first_cycle: kind %0d cannot be stored (2^VAL_W = %0d, NODES = %0d)", kind,
+                 2 ** VAL_W, NODES);
+        continue;
+      end
+      for (int sync = 0; sync < 2; sync++)
+      for (int resp = 0; resp < NRESP; resp++) begin
+        int bk = int'(active_q);
+        if (sync && resp != 0) continue;
+        tree_kind(bk, kind, resp, sync, -1);
+        cw.budget = SUM_W'((kind == 5) ? 2 : BUDGET_MAX);
+        responses('{resp, resp, resp});
+        run(1);
+        // The same with the response outside the alphabet: ILLEGAL_Y whatever the slot holds.
+        tree_kind(bk, kind, resp, sync, resp);
+        responses('{resp, resp, resp});
+        run(1);
+      end
+    end
+    void'(check(fast_count > 0 && cand_checks > 0, "always-ready experiments checked"));
+  endtask
+
+  // Upsets of a bank entry after the entry cycle read it, landing in the response-accept cycle
+  // (x taken in the entry cycle, response the next cycle): the candidate, the copies and the
+  // walker's header keep the good values and the experiment ends as without the upset; the
+  // next experiment finds the fault.
+  task automatic at_accept_cycle(input int step);
+    while (!(ms == MS_YW && step_index == step)) tick();
+  endtask
+
+  typedef struct {
+    string what;
+    upset_kind_t kind;
+    int index;  // node, or symbol for a weight
+    int resp;
+    int which;
+  } src_upset_t;
+
+  task automatic t_cand_source();
+    src_upset_t rows[$];
+    int heavy = NSYM - 1;
+    rows = '{
+        '{"root slot 0 value bit", UP_SLOT, 0, 0, 0},
+        '{"root slot 0 parity", UP_SLOT, 0, 0, -1},
+        '{"node 1 header used bit", UP_HEADER, 1, 0, 0},
+        '{"node 1 header sync bit", UP_HEADER, 1, 0, 1},
+        '{"node 1 header parity", UP_HEADER, 1, 0, -1},
+        '{"weight of node 1's symbol", UP_WEIGHT, heavy, 0, 0},
+        '{"weight parity of symbol 0", UP_WEIGHT, 0, 0, -1},
+        '{"alphabet bit 0", UP_YALPHA, 0, 0, 0},
+        '{"alphabet parity", UP_YALPHA, 0, 0, -1}
+    };
+    peers_ready();
+    foreach (rows[i]) begin
+      for (int y_sel = 0; y_sel < NRESP && y_sel < 2; y_sel++) begin
+        int bk = int'(active_q);
+        // Root: slot 0 CHILD node 1 (used), slot 1 a leaf; node 1: every slot a leaf.
+        tree_kind(bk, 2, 0, 1'b0, -1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        responses('{y_sel, 0, 0});
+        start_run(1);
+        at_accept_cycle(0);
+        $display("cand_source: %s, response %0d", rows[i].what, y_sel);
+        upset_midrun(rows[i].kind, bk, rows[i].index, rows[i].resp, rows[i].which);
+        wait_idle();
+        void'(check(
+            held_verdict[29:27] != ST_BANK_ERROR || rows[i].kind == UP_SLOT && rows[i].index == 1,
+            {
+              rows[i].what, ": the experiment used the good copy"
+            }
+        ));
+        // The next experiment reads the upset entry: BANK_ERROR if it uses it.
+        responses('{y_sel, 0, 0});
+        run(1);
+        undo_upsets();
+      end
+    end
+  endtask
+
+  // Deposits into the candidate registers, in the response-accept cycle or earlier in the wait:
+  // a selected candidate whose slot fields were hit ends in BANK_ERROR at the current node in
+  // the accept cycle; one whose header fields were hit, when its child is entered or decided
+  // on; a candidate that is not selected has no effect. Two candidates read the same entry: an
+  // upset of that entry after the read reaches neither, a deposit into one leaves the other.
+  task automatic t_cand_deposit();
+    cand_field_t fields[$];
+    fields = '{DC_KIND, DC_VALUE, DC_BR_PAR, DC_USED, DC_SYNC, DC_HDR_PAR};
+    peers_ready();
+    foreach (fields[f])
+      for (int kind = 0; kind < 6; kind++)
+        for (int pick_other = 0; pick_other < 2; pick_other++) begin
+          int bk = int'(active_q);
+          int y_dep = 0;
+          int y_resp = (pick_other != 0 && NRESP > 1) ? 1 : 0;
+          int bit_index = 0;
+          if (fields[f] == DC_VALUE) bit_index = $urandom_range(0, VAL_W - 1);
+          if (fields[f] == DC_KIND) bit_index = $urandom_range(0, 1);
+          tree_kind(bk, kind, 0, 1'b0, -1);
+          cw.budget = SUM_W'((kind == 5) ? 2 : BUDGET_MAX);
+          responses('{y_resp, 0, 0});
+          start_run(1);
+          at_accept_cycle(0);
+          $display("cand_deposit: field %s, slot kind %0d, candidate %0d, response %0d",
+                   fields[f].name(), kind, y_dep, y_resp);
+          deposit_cand(y_dep, fields[f], bit_index);
+          wait_idle();
+          b_valid[0] = 1'b1;  // the host rewrote and validated the bank
+          b_valid[1] = 1'b1;
+        end
+    // Two candidates naming one node (root slots 0 and 1 -> node 1).
+    if (NRESP > 1) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        int bk = int'(active_q);
+        tree_kind(bk, 2, 0, 1'b0, -1);
+        branch(bk, 0, 1, KIND_CHILD, 1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        responses('{variant % 2, 0, 0});
+        start_run(1);
+        at_accept_cycle(0);
+        if (variant < 2) upset_midrun(UP_HEADER, bk, 1, 0, -1);
+        else deposit_cand(0, DC_HDR_PAR);
+        wait_idle();
+        void'(check(
+            held_verdict[29:27] == ((variant == 2) ? ST_BANK_ERROR : ST_OK),
+            $sformatf(
+                "two candidates of one entry, variant %0d", variant)
+        ));
+        undo_upsets();
+        b_valid[0] = 1'b1;
+        b_valid[1] = 1'b1;
+      end
+    end
+    // A deposit earlier in a long wait (x stalled, slow response), where the timeout allows it.
+    if (TIMEOUT_CYC >= 8) begin
+      int bk = int'(active_q);
+      tree_kind(bk, 0, 0, 1'b0, -1);
+      plan_at(0, .sx(2), .lat(4), .yforce(0));
+      start_run(1);
+      while (!(ms == MS_XW && step_index == 0)) tick();
+      tick(1);
+      deposit_cand(0, DC_BR_PAR);
+      wait_idle();
+      void'(check(held_verdict[29:27] == ST_BANK_ERROR, "deposit during the x wait"));
+      b_valid[0] = 1'b1;
+      b_valid[1] = 1'b1;
+    end
+    void'(check(deposit_count > 0, "deposits made"));
+  endtask
+
+  // Deposits into the latched weight and alphabet copies: BANK_ERROR at the node the experiment
+  // is at, at the end of the cycle of the deposit, with the symbol counted when it was taken.
+  task automatic t_copy_deposit();
+    peers_ready();
+    for (int item = -1; item < NSYM; item++)
+      for (int where = 0; where < 4; where++) begin
+        int bk = int'(active_q);
+        int bit_index = (where % 2 == 0) ? -1 : 0;
+        tree_kind(bk, 2, 0, 1'b0, -1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        case (where)
+          0: begin  // the root's entry cycle, x taken in it
+            responses('{0, 0});
+            start_run(1);
+            while (!(ms == MS_FIRST && ev == EV_X)) tick();
+          end
+          1: begin  // the root's x wait, x not taken
+            if (TIMEOUT_CYC < 4) continue;
+            plan_at(0, .sx(3), .yforce(0));
+            start_run(1);
+            while (!(ms == MS_XW)) tick();
+          end
+          2: begin  // waiting for the root's response, none in this cycle
+            if (TIMEOUT_CYC < 4) continue;
+            plan_at(0, .lat(3), .yforce(0));
+            start_run(1);
+            while (!(ms == MS_YW)) tick();
+          end
+          default: begin  // node 1's entry cycle
+            responses('{0, 0});
+            start_run(1);
+            while (!(ms == MS_FIRST && ev == EV_X && step_index == 1)) tick();
+          end
+        endcase
+        $display("copy_deposit: %s copy, %s bit, at %0d", (item < 0) ? "alphabet" : "weight",
+                 (bit_index < 0) ? "parity" : "data", where);
+        // A data bit of the current symbol's weight would change the sum applied: parity only.
+        if (item >= 0 && item == ex_x[step_index]) bit_index = -1;
+        deposit_copy(item, bit_index);
+        wait_idle();
+        void'(check(held_verdict[29:27] == ST_BANK_ERROR, "copy upset: BANK_ERROR"));
+        void'(check(b_valid[bk] == 1'b0, "copy upset: the bank's flag cleared"));
+        b_valid[bk] = 1'b1;
+      end
+  endtask
+
+  // Every ending, each with the exact cycle of its verdict (checked by the monitor), always-ready
+  // peers and a slow res side, and the 1.0 cycle figures: 2L+3 for an entered node, 2L+4 with
+  // CHECK, a repeat gap of 2, and 3 with a swap pending at the boundary.
+  task automatic t_endings();
+    for (int slow = 0; slow < 2; slow++) begin
+      int bk;
+      peers_ready();
+      if (slow) begin
+        vready_mode = 0;
+        p_vready = 30;
+      end
+      bk = int'(active_q);
+      // OK, NO_MATCH by NONE, by a CHILD out of range, by an unused child (CHECK), ILLEGAL_Y.
+      for (int kind = 0; kind < 5; kind++) begin
+        tree_kind(bk, kind, 0, 1'b0, -1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        responses('{0, 0, 0});
+        run(1);
+      end
+      tree_kind(bk, 0, 0, 1'b0, 0);
+      responses('{0});
+      run(1);
+      // TIMEOUT waiting for x and for y.
+      tree_kind(bk, 0, 0, 1'b0, -1);
+      plan_at(0, .sx(TIMEOUT_CYC + 1));
+      run(1);
+      plan_at(0, .mute(1));
+      run(1);
+      // BUDGET at the root and at a child.
+      cw.budget = SUM_W'(0);
+      run(1);
+      tree_kind(bk, 5, 0, 1'b0, -1);
+      cw.budget = SUM_W'(2);
+      responses('{0});
+      run(1);
+      cw.budget = SUM_W'(BUDGET_MAX);
+      // BANK_ERROR in the entry cycle (x taken and not), in CHECK, from a copy, from a candidate.
+      tree_kind(bk, 2, 0, 1'b0, -1);
+      upset(UP_SLOT, bk, 0, 0, -1);
+      responses('{0});
+      run(1);
+      undo_upsets();
+      if (TIMEOUT_CYC >= 3) begin
+        upset(UP_HEADER, bk, 0, 0, -1);
+        plan_at(0, .sx(1), .yforce(0));
+        run(1);
+        undo_upsets();
+      end
+      tree_kind(bk, 3, 0, 1'b0, -1);
+      upset(UP_HEADER, bk, 1, 0, 1);
+      responses('{0});
+      run(1);
+      undo_upsets();
+      tree_kind(bk, 2, 0, 1'b0, -1);
+      responses('{0, 0});
+      start_run(1);
+      while (!(ms == MS_FIRST && ev == EV_X)) tick();
+      deposit_copy(-1, -1);
+      wait_idle();
+      b_valid[bk] = 1'b1;
+      responses('{0, 0});
+      start_run(1);
+      at_accept_cycle(0);
+      deposit_cand(0, DC_BR_PAR);
+      wait_idle();
+      b_valid[bk] = 1'b1;
+    end
+    // Repeat gap with a swap pending at the boundary: 3 cycles.
+    peers_ready();
+    tree_kind(int'(active_q), 0, 0, 1'b0, -1);
+    tree_kind(1 - int'(active_q), 0, 0, 1'b0, -1);
+    gap_cycles.delete();
+    for (int i = 0; i < 4; i++) plan_at(i, .yforce(0));
+    start_run(2);
+    while (!(ms == MS_FIRST && ev == EV_V)) tick();
+    request_swap();
+    wait_idle();
+    void'(check(
+        gap_cycles.size() == 1 && gap_cycles[0] == 3,
+        $sformatf(
+            "repeat gap with a swap pending: %0d cycles, expected 3",
+            (gap_cycles.size() > 0) ? gap_cycles[0] : -1)
+    ));
+    gap_cycles.delete();
+    run(3);
+    foreach (gap_cycles[i]) void'(check(gap_cycles[i] == 2, "repeat gap of 2 cycles"));
+  endtask
+
+  // Back-pressure on the verdict stream: verdicts and SUMMARY words held for many cycles, loud
+  // and quiet RUNs; the next repeat starts only after the word is taken.
+  task automatic t_backpressure();
+    machine_random();
+    for (int i = 0; i < 30; i++) begin
+      tree_random(int'(active_q));
+      peers_random(.stray(10), .vready(5 + 10 * (i % 3)));
+      cw.budget = SUM_W'(BUDGET_MAX);
+      run($urandom_range(1, (2 ** RUN_W - 1 < 4) ? 2 ** RUN_W - 1 : 4), -1, 1'(i % 2));
+    end
+    vready_mode = 1;
+    peers_ready();
+    tree_kind(int'(active_q), 1, 0, 1'b0, -1);
+    responses('{0});
+    start_run(1);
+    tick(60);
+    vready_mode = 2;
+    wait_idle();
+    void'(check(held_verdict[29:27] == ST_NO_MATCH, "verdict held under back-pressure"));
+  endtask
+
+  // The bench as period_tmr: arm (RUN with the periodic bit), active from the next cycle,
+  // period starts while run_idle, the check's end by active falling, ABORT between periods.
+  task automatic per_arm(input int count);
+    wait_idle();
+    cw.run_start = 1'b1;
+    cw.run_periodic = 1'b1;
+    cw.run_count = RUN_W'(count);
+    cw.run_quiet = 1'b0;
+    tick();
+    cw.run_start = 1'b0;
+    cw.run_periodic = 1'b0;
+    wp.active = 1'b1;
+    wp.count = RUN_W'(count);
+  endtask
+
+  task automatic per_start_run();
+    int waited = 0;
+    while (!(ms == MS_IDLE && wp.run_idle)) begin
+      tick();
+      waited++;
+      if (waited > 100000) fatal_error("period start: walker never run_idle");
+    end
+    wp.start = 1'b1;
+    tick();
+    wp.start = 1'b0;
+  endtask
+
+  task automatic per_wait_run_end();
+    int ends = run_end_count;
+    while (run_end_count == ends) tick();
+  endtask
+
+  task automatic t_periodic();
+    int words_before;
+    int count = (2 ** RUN_W - 1 < 3) ? 2 ** RUN_W - 1 : 3;
+    periodic_test = 1'b1;
+    peers_ready();
+    // Response 0 ends OK, response NRESP-1 selects NONE (NO_MATCH).
+    tree_kind(int'(active_q), 1, NRESP - 1, 1'b0, -1);
+    cw.budget = SUM_W'(BUDGET_MAX);
+    // Period 1 (the arm) and 2, all OK, not the last: no word at all.
+    for (int i = 0; i < 2 * count; i++) plan_at(i, .yforce(0));
+    words_before = verdicts;
+    per_arm(count);
+    per_wait_run_end();
+    per_start_run();
+    per_wait_run_end();
+    void'(check(summaries == 0, "periodic all-OK RUNs send no word"));
+    void'(check(busy && cw.busy, "busy while the periodic check is active"));
+    // Period 3: the first experiment fails (NONE): its verdict and a SUMMARY.
+    plan_at(0, .yforce(NRESP - 1));
+    for (int i = 1; i < count; i++) plan_at(i, .yforce(0));
+    per_start_run();
+    per_wait_run_end();
+    void'(check(summaries == 1, "a failing period sends its SUMMARY"));
+    // Period 4: all OK, the check ends during it (active falls): the last RUN sends a SUMMARY.
+    for (int i = 0; i < count; i++) plan_at(i, .lat(3), .yforce(0));
+    per_start_run();
+    tick(2);
+    wp.active = 1'b0;
+    per_wait_run_end();
+    void'(check(summaries == 2, "the last periodic RUN sends its SUMMARY"));
+    wait_idle();
+    tick(4);
+    void'(check(!busy, "busy falls after the check's last word"));
+    // ABORT between periods: the all-zero SUMMARY, taken at once, and with back-pressure.
+    for (int slow = 0; slow < 2; slow++) begin
+      for (int i = 0; i < count; i++) plan_at(i, .yforce(0));
+      per_arm(count);
+      per_wait_run_end();
+      tick(3);
+      if (slow) vready_mode = 1;
+      cw.run_abort = 1'b1;
+      tick();
+      cw.run_abort = 1'b0;
+      wp.active = 1'b0;
+      tick(5);
+      vready_mode = 2;
+      wait_idle();
+      void'(check(held_summary == make_summary(0, 0, 0, 0), "all-zero SUMMARY on ABORT"));
+    end
+    // ABORT during a periodic RUN of several experiments: it ends after the running one, cut.
+    if (count > 1) begin
+      for (int i = 0; i < count; i++) plan_at(i, .lat(3), .yforce(0));
+      per_arm(count);
+      tick(2);
+      cw.run_abort = 1'b1;
+      wp.active = 1'b0;
+      tick();
+      cw.run_abort = 1'b0;
+      wait_idle();
+      void'(check(held_summary == make_summary(1, 0, 0, 0), "ABORT in a periodic RUN: SUMMARY"));
+    end
+    // The bank loses its validation during a periodic RUN: cancelled, SUMMARY, run_cut.
+    if (count > 1) begin
+      for (int i = 0; i < count; i++) plan_at(i, .lat(3), .yforce(0));
+      per_arm(count);
+      tick(2);
+      b_valid[int'(active_q)] = 1'b0;
+      per_wait_run_end();
+      wp.active = 1'b0;
+      b_valid[int'(active_q)] = 1'b1;
+      wait_idle();
+    end
+    periodic_test = 1'b0;
+    void'(check(run_end_count > 0, "run_end seen"));
+  endtask
+
   // ================================================================ main
   initial begin
     string name;
@@ -3511,6 +3990,13 @@ module tb_walker #(
       "upset_midrun": t_upset_midrun();
       "random_upsets": t_random_upsets(runs);
       "random": t_random(runs, timeout_pm, quiet_pct);
+      "first_cycle": t_first_cycle();
+      "cand_source": t_cand_source();
+      "cand_deposit": t_cand_deposit();
+      "copy_deposit": t_copy_deposit();
+      "endings": t_endings();
+      "backpressure": t_backpressure();
+      "periodic": t_periodic();
       default: fatal_error($sformatf("unknown test %s", name));
     endcase
     wait_idle();
@@ -3528,6 +4014,8 @@ module tb_walker #(
         stray_by_kind[5], stray_by_kind[6], stray_by_kind[7]);
     $display("  upsets %0d, BANK_ERROR %0d, fail rises %0d, SUMMARY at most %0d cycles late",
              upset_count, bank_err_count, fail_rise_count, worst_sum_wait);
+    $display("  candidate checks %0d, deposits %0d, trace steps %0d, trace ends %0d, run_end %0d",
+             cand_checks, deposit_count, trace_steps_seen, trace_ends_seen, run_end_count);
     if (fast_count > 0)
       $display(
           "  always-ready experiments %0d: verdict at start + 2L + %0d / %0d (CHECK) at worst",
