@@ -23,6 +23,7 @@ module tree_bank_fv #(
     input logic swap_req,
     input logic walk_rd_bank,
     input logic [$clog2(NODES)-1:0] walk_rd_node,
+    input logic [2**Y_W-1:0][$clog2(NODES)-1:0] walk_cand_node,
     input logic walker_idle,
     input logic bank_err,
     input logic val_rd_bank,
@@ -84,6 +85,7 @@ module tree_bank_fv #(
   assign ctl.swap_req = swap_req;
   assign walk.rd_bank = walk_rd_bank;
   assign walk.rd_node = walk_rd_node;
+  assign walk.cand_node = walk_cand_node;
   assign walk.walker_idle = walker_idle;
   assign walk.bank_err = bank_err;
   assign val.rd_bank = val_rd_bank;

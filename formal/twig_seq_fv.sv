@@ -26,6 +26,7 @@ module twig_seq_fv (
   logic lin_alarm;
   logic busy;
   logic fail;
+  logic irq;
 
   twig_seq dut (
       .clk(clk),
@@ -51,7 +52,8 @@ module twig_seq_fv (
       .lin_rec_mismatch(lin_rec_mismatch),
       .lin_alarm(lin_alarm),
       .busy(busy),
-      .fail(fail)
+      .fail(fail),
+      .irq(irq)
   );
 
   logic started = 1'b0;

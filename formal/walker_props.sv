@@ -19,6 +19,8 @@ module walker_props #(
     input logic [RUN_W-1:0] run_count,
     input logic run_quiet,
     input logic run_abort,
+    input logic run_periodic,
+    input logic per_start,
     input logic busy,
     input logic verdict_valid,
     input logic verdict_ready,
@@ -78,7 +80,9 @@ module walker_props #(
       !rst_n || in_reset_q || idle || idle_q || (exp_bank == exp_bank_q));
 
   // A RUN of n that no ABORT and no lost validation cut short offers n verdict words, or for a
-  // quiet RUN a SUMMARY that counts n completed experiments. Proved at reduced parameters only.
+  // quiet RUN a SUMMARY that counts n completed experiments. A periodic RUN is left out: one
+  // whose verdicts are all OK and that is not its check's last offers no word by design.
+  // Proved at reduced parameters only.
   logic [RUN_W-1:0] run_n_q;
   logic run_quiet_q;
   logic run_cut_q;  // ABORT, or the active bank not validated, during the RUN
@@ -100,8 +104,10 @@ module walker_props #(
     end else if (run_start) begin
       run_n_q <= run_count;
       run_quiet_q <= run_quiet;
-      run_cut_q <= !active_validated;
+      run_cut_q <= !active_validated || run_periodic;
       words_q <= '0;
+    end else if (per_start) begin
+      run_cut_q <= 1'b1;
     end else begin
       if (run_abort || !active_validated) begin
         run_cut_q <= 1'b1;
@@ -143,6 +149,8 @@ bind walker walker_props #(
     .run_count(ctl.run_count),
     .run_quiet(ctl.run_quiet),
     .run_abort(ctl.run_abort),
+    .run_periodic(ctl.run_periodic),
+    .per_start(per.start),
     .busy(busy),
     .verdict_valid(verdict.valid),
     .verdict_ready(verdict.ready),
