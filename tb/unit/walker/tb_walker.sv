@@ -3620,7 +3620,7 @@ module tb_walker #(
         tree_kind(bk, 2, 0, 1'b0, -1);
         branch(bk, 0, 1, KIND_CHILD, 1);
         cw.budget = SUM_W'(BUDGET_MAX);
-        responses('{variant % 2, 0, 0});
+        responses('{variant % 2, 1, 0});  // node 1: response 1 selects a leaf
         start_run(1);
         at_accept_cycle(0);
         if (variant < 2) upset_midrun(UP_HEADER, bk, 1, 0, -1);
@@ -3766,7 +3766,11 @@ module tb_walker #(
       wait_idle();
       b_valid[bk] = 1'b1;
     end
-    // Repeat gap with a swap pending at the boundary: 3 cycles.
+    // Repeat gap with a swap pending at the boundary: 3 cycles (a RUN of 2 or more).
+    if (2 ** RUN_W - 1 < 3) begin
+      $display("endings: RUN_W = %0d, no RUN of 3 for the repeat gaps", RUN_W);
+      return;
+    end
     peers_ready();
     tree_kind(int'(active_q), 0, 0, 1'b0, -1);
     tree_kind(1 - int'(active_q), 0, 0, 1'b0, -1);
