@@ -1736,6 +1736,9 @@ def main(argv):
         makers = WIDE_CASES
     else:
         makers = []
+    if PARAMS == Params():
+        from .gen_cases_v2 import V2_CASES  # the 2.0 cases use this module's Case
+        makers = makers + V2_CASES
     for make in makers + PARAM_CASES:
         case = make()
         (outdir / f"{case.name}.case").write_text(case.text())

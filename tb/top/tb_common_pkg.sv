@@ -93,6 +93,7 @@ package tb_common_pkg;
     logic lin_alarm;
     logic busy;
     logic fail;
+    logic irq;
     logic cmd_word_valid;
     logic cmd_word_ready;
     logic [31:0] cmd_word_data;

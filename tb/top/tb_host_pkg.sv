@@ -10,6 +10,7 @@ package tb_host_pkg;
   import tb_lin_block_pkg::*;
   import tb_lin_recon_pkg::*;
   import tb_res_monitor_pkg::*;
+  import tb_irq_check_pkg::*;
   import tb_port_checker_pkg::*;
 
   // Longest a single wait (cmd_ready, wait, drain) may take before the bench gives up, beyond
@@ -36,6 +37,7 @@ package tb_host_pkg;
     tb_res_monitor monitor;
     tb_res_order order;
     tb_port_checker port_chk;
+    tb_irq_check irq_chk;
 
     string case_path;
     string case_name;
@@ -115,6 +117,26 @@ package tb_host_pkg;
       if (token.len() > 8) fail($sformatf("'%s' is wider than 32 bits", token));
       return 32'(token.atohex());
     endfunction
+
+    function int signed_dec(string token);
+      if (token.len() > 1 && token[0] == "-") return -dec(token.substr(1, token.len() - 1));
+      return dec(token);
+    endfunction
+
+    // periodwait k d: returns at the edge that ends cycle g(k)+d-1, g(k) being the k-th period
+    // start of the check armed last (the arm strobe's cycle plus k periods), so that a cmd
+    // line after it is taken in cycle g(k)+d and strobes in g(k)+d+1.
+    task automatic period_wait(int index, int offset);
+      longint signed target_cycle;
+      int unsigned   waited;
+      if (irq_chk.period == 0) fail("periodwait: no periodic check armed");
+      target_cycle = longint'(irq_chk.arm_cycle) + longint'(index) * longint'(irq_chk.period) +
+          longint'(offset) - 64'sd1;
+      if (target_cycle < longint'(sync.cycle))
+        fail($sformatf("periodwait: cycle %0d has passed (now %0d)", target_cycle, sync.cycle));
+      waited = 0;
+      while (longint'(sync.cycle) < target_cycle) wait_until_done("periodwait", waited);
+    endtask
 
     function void need(string tokens[$], int count);
       if (tokens.size() != count)
@@ -511,6 +533,25 @@ package tb_host_pkg;
           response_cycle = sync.cycle + 1;
         end
         "upset": upset(tokens);
+        "periodwait": begin
+          need(tokens, 3);
+          period_wait(dec(tokens[1]), signed_dec(tokens[2]));
+        end
+        "per_starts": begin
+          port_chk.expected_starts.delete();
+          for (int i = 1; i < tokens.size(); i++)
+          port_chk.expected_starts.push_back(dec(tokens[i]));
+        end
+        "per_overruns": begin
+          int indices[$];
+          for (int i = 1; i < tokens.size(); i++) indices.push_back(dec(tokens[i]));
+          irq_chk.plan_overruns(indices);
+        end
+        "irq": begin
+          need(tokens, 2);
+          if (sync.pins.irq !== 1'(dec(tokens[1])))
+            fail($sformatf("irq is %0d, expected %s", sync.pins.irq, tokens[1]));
+        end
         "order": begin
           if (tokens.size() < 2) fail("order needs at least one source");
           for (int i = 1; i < tokens.size(); i++) begin

@@ -5,6 +5,7 @@
 package tb_port_checker_pkg;
   import twig_seq_pkg::*;
   import tb_common_pkg::*;
+  import tb_irq_check_pkg::*;
 
   typedef enum {
     P_IDLE,       // no step in flight, no verdict held
@@ -25,6 +26,17 @@ package tb_port_checker_pkg;
     longint unsigned run_pending_cycle;
     int run_pending_count;
     bit run_pending_quiet;
+    bit run_pending_periodic;
+    // Periodic check (busy high throughout): each period's RUN starts with its first x; the
+    // case may give the start cycles the model expects, counted from the arm strobe's cycle.
+    bit per_mode;
+    int per_count;
+    longint unsigned per_arm;
+    longint unsigned expected_starts[$];
+    longint unsigned per_starts[$];
+    int unsigned per_runs;
+    // Every experiment's end, for the irq check's TRACE source.
+    exp_end_t ends[$];
     bit abort_pending;
     bit in_run;
     bit run_quiet;
@@ -72,6 +84,7 @@ package tb_port_checker_pkg;
       reset_seen = 0;
       worst_gap = -1;
       worst_gap_swap = -1;
+      per_runs = 0;
       gaps = 0;
       starts = 0;
       experiments = 0;
@@ -97,6 +110,7 @@ package tb_port_checker_pkg;
       summary_taken = 0;
       clear_cycles.delete();
       swap_outstanding = 0;
+      per_mode = 0;
       phase = P_IDLE;
       steps_in_experiment = 0;
       taken_first_cycle = 0;
@@ -105,6 +119,35 @@ package tb_port_checker_pkg;
 
     // A verdict or SUMMARY leaves the walker: a walker status, the symbols taken counted, a
     // TIMEOUT only where the pins show one, a BANK_ERROR only where `bank_error_ok` allows it.
+    function void note_end(longint unsigned cycle, logic [2:0] status);
+      exp_end_t ended;
+      ended.cycle  = cycle;
+      ended.status = status;
+      ends.push_back(ended);
+    endfunction
+
+    // A period's RUN begins with its first x (the start strobe one cycle before).
+    function void periodic_start(longint unsigned cycle);
+      longint unsigned offset;
+      offset = cycle - 1 - per_arm;
+      remaining = per_count;
+      per_runs++;
+      per_starts.push_back(cycle - 1);
+      if (expected_starts.size() > 0) begin
+        longint unsigned wanted;
+        wanted = expected_starts.pop_front();
+        if (offset != wanted)
+          $fatal(
+              1,
+              "[cycle %0d] periodic RUN %0d started %0d cycles after the arm, expected %0d",
+              cycle,
+              per_runs,
+              offset,
+              wanted
+          );
+      end
+    endfunction
+
     function void verdict_valid(logic [31:0] word, bit is_timeout, bit bank_error_ok,
                                 longint unsigned cycle);
       logic [2:0] status;
@@ -118,6 +161,8 @@ package tb_port_checker_pkg;
           hidden_ok++;
           experiments++;
           steps_in_experiment = 0;
+          remaining--;
+          note_end(cycle, ST_OK);
         end
         summaries++;
         phase = P_VERDICT;
@@ -153,6 +198,7 @@ package tb_port_checker_pkg;
         );
       steps_in_experiment = 0;
       experiments++;
+      note_end(cycle, status);
       phase = P_VERDICT;
     endfunction
 
@@ -198,6 +244,7 @@ package tb_port_checker_pkg;
               );
             check_verdict(pins, cycle);
           end else if (pins.x_valid) begin
+            if (per_mode && in_run && remaining <= 0) periodic_start(cycle);
             x_presented(pins, cycle, 1);
           end
         end
@@ -274,7 +321,8 @@ package tb_port_checker_pkg;
         P_RESPONDED: begin
           if (pins.walk_valid && pins.x_valid)
             $fatal(1, "[cycle %0d] x valid and verdict at once", cycle);
-          if (pins.walk_valid) verdict_valid(pins.walk_data, 0, 0, cycle);
+          // The selected candidate failing its parity check ends in BANK_ERROR then too.
+          if (pins.walk_valid) verdict_valid(pins.walk_data, 0, 1, cycle);
           else if (pins.x_valid) x_presented(pins, cycle, 1);
           else phase = P_AFTER;
         end
@@ -300,16 +348,18 @@ package tb_port_checker_pkg;
             hidden_ok++;
             experiments++;
             steps_in_experiment = 0;
+            note_end(cycle - 1, ST_OK);
             remaining--;
-            // The last one offers the SUMMARY in that cycle instead.
-            if (remaining <= 0 && !abort_seen && !cancel_allowed)
+            // The last one offers the SUMMARY in that cycle instead (a period's RUN whose
+            // verdicts were all OK ends without a word, unless it is the check's last).
+            if (remaining <= 0 && !abort_seen && !cancel_allowed && !per_mode)
               $fatal(
                   1,
                   "[cycle %0d] quiet RUN's last experiment ended OK but no SUMMARY in the cycle after its response",
                   cycle
               );
             phase = P_IDLE;
-            gap_open = 1;
+            gap_open = !(per_mode && remaining <= 0);
             gap_from = response_cycle + 1;
             gap_swap = swap_outstanding;
           end else
@@ -392,7 +442,17 @@ package tb_port_checker_pkg;
         if (!(run_pending && cycle == run_pending_cycle + 2))
           $fatal(1, "[cycle %0d] busy rose with no RUN taken two cycles before", cycle);
         in_run = 1;
-        run_quiet = run_pending_quiet;
+        run_quiet = run_pending_quiet || run_pending_periodic;
+        per_mode = run_pending_periodic;
+        per_count = run_pending_count;
+        per_arm = cycle - 1;
+        if (per_mode) begin
+          per_runs = 1;
+          per_starts.delete();
+          per_starts.push_back(cycle - 1);
+          if (expected_starts.size() > 0 && expected_starts.pop_front() != 0)
+            $fatal(1, "[cycle %0d] the arm's RUN is expected to start with the arm", cycle);
+        end
         remaining = run_pending_count;
         abort_seen = abort_pending;
         cancel_allowed = 0;
@@ -423,12 +483,13 @@ package tb_port_checker_pkg;
           );
         in_run   = 0;
         gap_open = 0;
+        per_mode = 0;
       end else if (verdict_taken_before && pins.busy) begin
-        if (summary_before)
+        if (summary_before && !per_mode)
           $fatal(1, "[cycle %0d] busy still high after the SUMMARY was taken", cycle);
         if (!run_quiet && remaining == 0)
           $fatal(1, "[cycle %0d] busy still high after the RUN's last verdict was taken", cycle);
-        gap_open = 1;
+        gap_open = !(per_mode && (summary_before || remaining <= 0));
         gap_from = cycle - 1;
         gap_swap = swap_outstanding;
       end
@@ -480,6 +541,7 @@ package tb_port_checker_pkg;
             run_pending_cycle = cycle;
             run_pending_count = int'(pins.cmd_data[7:0]);
             run_pending_quiet = pins.cmd_data[F_QUIET_BIT];
+            run_pending_periodic = pins.cmd_data[F_PERIODIC_BIT];
           end
           OPC_ABORT: begin
             if (in_run) abort_seen = 1;
@@ -522,6 +584,10 @@ package tb_port_checker_pkg;
     endfunction
 
     function void final_check();
+      if (expected_starts.size() != 0)
+        $fatal(
+            1, "%0d periodic RUN starts expected by the case never came", expected_starts.size()
+        );
       if (y_ready_low_cycles != 0)
         $fatal(1, "y_ready was low in %0d cycles out of reset", y_ready_low_cycles);
     endfunction
@@ -540,6 +606,18 @@ package tb_port_checker_pkg;
             worst_gap_swap
         );
       $display("walker: %0d repeats measured", gaps);
+      if (per_starts.size() > 1) begin
+        longint unsigned low;
+        longint unsigned high;
+        low  = per_starts[1] - per_starts[0];
+        high = low;
+        for (int i = 2; i < per_starts.size(); i++) begin
+          if (per_starts[i] - per_starts[i-1] < low) low = per_starts[i] - per_starts[i-1];
+          if (per_starts[i] - per_starts[i-1] > high) high = per_starts[i] - per_starts[i-1];
+        end
+        $display("periodic: last check %0d RUNs, start to start %0d..%0d cycles",
+                 per_starts.size(), low, high);
+      end
     endfunction
   endclass
 

@@ -20,6 +20,7 @@ module tb_twig_seq #(
   import tb_lin_block_pkg::*;
   import tb_lin_recon_pkg::*;
   import tb_res_monitor_pkg::*;
+  import tb_irq_check_pkg::*;
   import tb_port_checker_pkg::*;
   import tb_host_pkg::*;
 
@@ -76,7 +77,8 @@ module tb_twig_seq #(
       .lin_rec_mismatch(pins.lin_rec_mismatch),
       .lin_alarm(pins.lin_alarm),
       .busy(pins.busy),
-      .fail(pins.fail)
+      .fail(pins.fail),
+      .irq(pins.irq)
   );
 
   assign pins.cmd_word_valid = dut.cmd_words.valid;
@@ -97,6 +99,7 @@ module tb_twig_seq #(
   tb_res_monitor monitor;
   tb_res_order order;
   tb_port_checker port_chk;
+  tb_irq_check irq_chk;
   tb_host host;
 
   // Single-bit upsets of tree_bank's storage, deposited in the middle of a cycle (between
@@ -174,6 +177,7 @@ module tb_twig_seq #(
     sample.lin_alarm = pins.lin_alarm;
     sample.busy = pins.busy;
     sample.fail = pins.fail;
+    sample.irq = pins.irq;
     sample.cmd_word_valid = pins.cmd_word_valid;
     sample.cmd_word_ready = pins.cmd_word_ready;
     sample.cmd_word_data = pins.cmd_word_data;
@@ -200,7 +204,7 @@ module tb_twig_seq #(
       sample = sample_pins();
       if (trace)
         $display(
-            "[cycle %0d] rst_n=%0d cmd %0d%0d %08h x %0d%0d %0d y %0d%0d %0d busy=%0d fail=%0d src %0d%0d %0d%0d %0d%0d res %0d%0d %08h lin %0d rec %0d%0d%0d alarm=%0d",
+            "[cycle %0d] rst_n=%0d cmd %0d%0d %08h x %0d%0d %0d y %0d%0d %0d busy=%0d fail=%0d irq=%0d src %0d%0d %0d%0d %0d%0d res %0d%0d %08h lin %0d rec %0d%0d%0d alarm=%0d",
             cycle,
             sample.rst_n,
             sample.cmd_valid,
@@ -214,6 +218,7 @@ module tb_twig_seq #(
             sample.y_data,
             sample.busy,
             sample.fail,
+            sample.irq,
             sample.cmd_word_valid,
             sample.cmd_word_ready,
             sample.walk_valid,
@@ -230,6 +235,8 @@ module tb_twig_seq #(
             sample.lin_alarm
         );
       port_chk.tick(sample, cycle);
+      while (port_chk.ends.size() > 0) irq_chk.ends.push_back(port_chk.ends.pop_front());
+      irq_chk.tick(sample, cycle);
       target.tick(sample, cycle);
       monitor.tick(sample, cycle);
       order.tick(sample, cycle);
@@ -262,7 +269,9 @@ module tb_twig_seq #(
     monitor = new(sb, target);
     order = new();
     port_chk = new();
+    irq_chk = new();
     host = new(pins, sync, sb, target, lin, recon, monitor, order, port_chk);
+    host.irq_chk = irq_chk;
 
     pins.rst_n = 1'b0;
     pins.cmd_valid = 1'b0;
@@ -284,6 +293,7 @@ module tb_twig_seq #(
     host.run_case(case_path);
 
     port_chk.report();
+    irq_chk.report();
     monitor.report();
     recon.report();
     order.report();

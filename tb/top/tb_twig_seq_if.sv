@@ -29,6 +29,7 @@ interface tb_twig_seq_if
   logic lin_alarm;
   logic busy;
   logic fail;
+  logic irq;
   // Probes of the three word streams into res_tx (for the round-robin order, the
   // verdict-to-next-x gap and lin_chk's single pending report); every other check uses the pins.
   logic cmd_word_valid;

@@ -1,0 +1,519 @@
+"""The release 2.0 top-level cases (doc/spec.rst version 2.0): the periodic in-field check, the
+failure trace in every mode, the interrupt and its sources, and the walker's checked copies. Each
+case masks every interrupt source in, so the bench's per-cycle check of irq means something
+throughout. Written by model.gen_cases with the other cases; do not edit the case files."""
+
+import numpy as np
+
+from . import encode as enc
+from . import gen_cases as gc
+from . import linear
+from .periodic import Experiment, run_span, schedule
+from .trees import CHILD, LEAF, NONE, Node, StoredTree
+
+ALL_IRQ = (1 << enc.IRQ_N) - 1
+
+
+def path3():
+    """Nodes 0, 1, 2 with x 0, 1, 2 (weights 1, 2, 3), branch 0 on, LEAF 1 at the end."""
+    return gc.path_tree([0, 1, 2], [1, 2, 3, 4], label=1)
+
+
+def no_match_tree():
+    """One node x=0 (weight 3); only branch 1 is a LEAF, so a target answering 0 gives
+    NO_MATCH at node 0 after one step."""
+    branches = [(NONE, 0)] * gc.PARAMS.branches
+    branches[1] = (LEAF, 2)
+    return StoredTree([Node(0, False, branches)], [3, 0, 0, 0], {0, 1, 2, 3})
+
+
+def one_node_tree():
+    branches = [(LEAF, 3)] * gc.PARAMS.branches
+    return StoredTree([Node(0, False, branches)], [1, 0, 0, 0], {0, 1, 2, 3})
+
+
+class Periodic:
+    """Keeps a periodic check of a case in step with the model: the host waits for each period
+    start (periodwait) and the period's expected words are placed there, before they can come."""
+
+    def __init__(self, case, period, count, stop=False):
+        self.case, self.period, self.count = case, period, count
+        case.cmd(enc.set_period(period), f"SET_PERIOD {period}")
+        self.arm_stop = stop
+
+    def plan(self, starts, overruns=()):
+        self.case.raw("per_starts " + " ".join(str(s) for s in starts))
+        self.case.raw("per_overruns " + " ".join(str(k) for k in overruns))
+
+    def arm(self):
+        self.case.drain()
+        self.case.cmd(enc.run(self.count, periodic=True, stop=self.arm_stop),
+                      f"RUN {self.count} periodic{' stop' if self.arm_stop else ''}")
+
+    def _anchor(self):
+        anchor = []
+        self.case.anchors[self.case.seq.run_number + 1] = anchor
+        self.case.lines.append(anchor)
+
+    def wait(self, index, offset=-1):
+        self.case.raw(f"periodwait {index} {offset}")
+
+    def start(self, index, overrun=False):
+        """Period `index` starts (or, with overrun, finds the previous RUN going and starts
+        when it ends): the previous RUN has ended by then."""
+        self.wait(index)
+        self.case.drain_model()
+        if overrun:
+            self.case.seq.overrun()
+        if not self.case.seq.per_active:
+            return False
+        self._anchor()
+        self.case.seq.period_start()
+        return True
+
+    def abort(self, note="ABORT"):
+        seq = self.case.seq
+        if seq.per_active and not seq.busy:
+            self._anchor()
+        self.case.cmd(enc.abort(), note)
+
+    def counters(self):
+        case = self.case
+        case.drain()
+        for item in (enc.XI_PER_DONE, enc.XI_PER_FAILED, enc.XI_PER_OVERRUN, enc.XI_PERIOD,
+                     enc.XI_IRQ):
+            case.cmd(enc.read_ext(item), f"READ_EXT {enc.XITEM_NAMES[item]}")
+
+
+def setup(case, tree=None):
+    case.table(gc.single_state_machine())
+    case.init(0)
+    case.cmd(enc.irq_mask(ALL_IRQ), "IRQ_MASK: every source")
+    case.load(tree or path3(), note="path of three nodes")
+
+
+def clear_irq(case):
+    case.cmd(enc.irq_clear(ALL_IRQ), "IRQ_CLEAR all")
+
+
+# ---------------------------------------------------------------- periodic
+def case_periodic_upset():
+    case = gc.Case("periodic_upset", "periodic check of 24 periods planned, an upset of the "
+                   "active bank before period 12: a BANK_ERROR period ends the check")
+    setup(case)
+    span = run_span([Experiment(3)] * 2)[0]
+    per = Periodic(case, 100, 2)
+    out = schedule(100, [span] * 13, 1200)
+    per.plan(out.starts)
+    case.comment(f"each period's RUN: 2 experiments of 3 steps, {span} cycles, all OK: no word")
+    case.cmd(enc.run(1), "RUN while idle is fine")
+    case.drain()
+    per.arm()
+    case.cmd(enc.run(1), "RUN during the check: PERIODIC")
+    case.cmd(enc.run(1, periodic=True), "periodic RUN during the check: PERIODIC")
+    case.cmd(enc.set_period(63), "SET_PERIOD 63: RANGE")
+    case.cmd(enc.set_period(0), "SET_PERIOD 0: RANGE")
+    case.cmd(enc.read_ext(enc.XI_PERIOD), "READ_EXT PERIOD: still 100")
+    for index in range(1, 12):
+        per.start(index)
+        if index == 5:
+            case.drain_model()
+            per.wait(5, 40)
+            case.cmd(enc.read_ext(enc.XI_STATE2), "READ_EXT STATE2 between periods")
+    case.comment("node 1's sync bit flips before period 12: its first experiment ends in")
+    case.comment("BANK_ERROR at node 1, the repeat is cancelled, the SUMMARY ends the check")
+    case.drain_model()
+    per.wait(12, -20)
+    case.seq.upset("node_sync", case.seq.active, (1,), 0)
+    case.raw("upset node_sync 1 1  # active bank B, node 1")
+    per.start(12)
+    case.drain()
+    per.counters()
+    case.cmd(enc.run(1), "RUN: the bank lost its validation, NO_TREE")
+    case.status()
+    return case
+
+
+def case_periodic_overrun():
+    case = gc.Case("periodic_overrun", "a slow target in period 3 makes period 4 an overrun; "
+                   "the grid does not move; ABORT ends the check")
+    setup(case, one_node_tree())
+    fast = run_span([Experiment(1)])[0]
+    slow = run_span([Experiment(1)], latency=70)[0]
+    spans = [fast] * 3 + [slow] + [fast] * 4
+    out = schedule(64, spans, 64 * 7)
+    assert out.overruns == [4], out
+    per = Periodic(case, 64, 1)
+    per.plan(out.starts, out.overruns)
+    case.comment(f"RUN spans: {fast} cycles, {slow} with the response 70 cycles after x;")
+    case.comment(f"starts {out.starts}, overrun at period 4")
+    per.arm()
+    for index in range(1, 8):
+        if index == 3:
+            case.raw("periodwait 3 -2")
+            case.raw("latency 70 70")
+            per.start(3)
+            case.raw("periodwait 3 4")
+            case.raw("latency 1 1")
+        else:
+            per.start(index, overrun=index in out.overruns)
+    case.drain_model()
+    per.wait(7, 10)
+    per.abort("ABORT after period 7's RUN: the all-zero SUMMARY")
+    per.counters()
+    return case
+
+
+def case_periodic_abort_edge():
+    case = gc.Case("periodic_abort_edge", "ABORT at a period start, strobe in that cycle (no "
+                   "RUN starts) and one cycle later (the RUN started and ends with SUMMARY)")
+    setup(case)
+    span = run_span([Experiment(3)] * 2)[0]
+    for strobe_offset, periods in ((0, 3), (1, 2)):
+        per = Periodic(case, 80, 2)
+        out = schedule(80, [span] * (periods + 1), 80 * periods)
+        # An ABORT strobe in a period start's cycle keeps that start from being driven: the
+        # start is counted as an overrun ("Otherwise the start is an overrun"), then the check
+        # ends.
+        per.plan(out.starts[:periods + strobe_offset], [periods] if strobe_offset == 0 else [])
+        per.arm()
+        for index in range(1, periods):
+            per.start(index)
+        case.drain_model()
+        case.comment(f"ABORT word taken in cycle g{strobe_offset - 1:+d} of period {periods}, "
+                     f"its strobe in g{strobe_offset:+d}")
+        per.wait(periods, strobe_offset - 1)
+        if strobe_offset == 1:
+            per._anchor()
+            case.seq.period_start()
+        else:
+            case.seq.overrun()
+        per.abort()
+        per.counters()
+    return case
+
+
+def case_periodic_stop():
+    case = gc.Case("periodic_stop", "stop on fail: period 2 fails (NO_MATCH), its verdict and "
+                   "SUMMARY end the check; without stop the next period runs as scheduled")
+    setup(case)
+    span = run_span([Experiment(3)] * 2)[0]
+    bad = run_span([Experiment(1, enc.ILLEGAL_Y), Experiment(3)], sends_summary=True)[0]
+    # The check with stop comes last: its end is the last thing the case checks.
+    for stop in (False, True):
+        per = Periodic(case, 100, 2, stop=stop)
+        spans = [span, span, bad] + [span] * 3
+        out = schedule(100, spans[:3] if stop else spans, 100 * (2 if stop else 5))
+        per.plan(out.starts)
+        per.arm()
+        per.start(1)
+        per.wait(2, -2)
+        case.raw("illegal 3 1")
+        case.drain_model()
+        case.target.illegal = (3, 1)
+        per.start(2)
+        if not stop:
+            for index in range(3, 6):
+                per.start(index)
+            case.drain_model()
+            per.wait(5, 30)
+            per.abort()
+        per.counters()
+        case.clear_fail()
+        clear_irq(case)
+    return case
+
+
+def case_periodic_swap():
+    case = gc.Case("periodic_swap", "a new tree written, validated and swapped in during a "
+                   "periodic check: the SWAP is taken between the two experiments of a period")
+    setup(case)
+    span = run_span([Experiment(3)] * 2)[0]
+    per = Periodic(case, 120, 2)
+    per.arm()
+    case.comment("the shadow bank is written and validated while the check runs")
+    for index in range(1, 3):
+        per.start(index)
+    bank = 1 - case.seq.active
+    for word in enc.tree_words(no_match_tree(), bank):
+        case.cmd(word)
+    case.cmd(enc.validate(), "VALIDATE the new tree")
+    per.start(3)
+    case.comment("SWAP taken in g+1 of period 3: experiment 1 runs on the old tree, the swap")
+    case.comment("is taken at its boundary and experiment 2 gets NO_MATCH on the new one")
+    case.raw("periodwait 3 1")
+    case.seq.command(enc.swap())
+    case.raw(f"cmd {enc.swap():08X}  # SWAP")
+    # The swap pending at the boundary starts experiment 2 one cycle later.
+    swap_span = run_span([Experiment(3), Experiment(1, enc.NO_MATCH)], sends_summary=True)[0] + 1
+    fail_span = run_span([Experiment(1, enc.NO_MATCH)] * 2, sends_summary=True)[0]
+    spans = [span, span, span, swap_span, fail_span, fail_span]
+    out = schedule(120, spans, 120 * 5)
+    # per_starts is read by the bench when the check is armed: it is placed before the arm.
+    arm_line = next(i for i, line in enumerate(case.lines)
+                    if isinstance(line, str) and line.startswith("cmd B0002002"))
+    case.lines.insert(arm_line, "per_starts " + " ".join(str(s) for s in out.starts))
+    case.lines.insert(arm_line, "per_overruns")
+    for index in (4, 5):
+        per.start(index)
+    case.drain_model()
+    per.wait(5, 40)
+    per.abort()
+    per.counters()
+    case.status()
+    return case
+
+
+# ---------------------------------------------------------------- trace
+def read_trace(case, note=""):
+    """READ_EXT of the kept trace entry by entry: header, verdict, every entry and one past
+    its end."""
+    case.drain()
+    if note:
+        case.comment(note)
+    length = len(case.seq.trace.kept.steps) if case.seq.trace.kept else 0
+    case.cmd(enc.read_ext(enc.XI_TRACE_HDR), "READ_EXT TRACE_HDR")
+    case.cmd(enc.read_ext(enc.XI_TRACE_VERDICT), "READ_EXT TRACE_VERDICT")
+    for index in range(min(length + 1, gc.PARAMS.NODES)):
+        case.cmd(enc.read_ext(enc.XI_TRACE_ENTRY, index), f"READ_EXT TRACE_ENTRY {index}")
+    case.cmd(enc.read_ext(enc.XI_STATE2), "READ_EXT STATE2")
+
+
+def case_trace_modes():
+    case = gc.Case("trace_modes", "the failure trace in every mode, every ending, read back "
+                   "entry by entry; quiet RUN the same as loud; re-arm")
+    machine = gc.single_state_machine()
+    # node 1 answers never on x=1 in state 1: a second table for TIMEOUT
+    setup(case)
+    for mode in range(4):
+        case.cmd(enc.trace_mode(mode), f"TRACE_MODE {enc.TRACE_MODE_NAMES[mode]}")
+        case.comment("RUN 3 all OK, then RUN 3 whose first experiment gets response 3: NO_MATCH")
+        case.cmd(enc.run(3), "RUN 3")
+        case.drain()
+        case.raw("illegal 3 1")
+        case.target.illegal = (3, 1)
+        case.cmd(enc.run(3), "RUN 3, the first fails (NO_MATCH: response 3 selects a NONE branch)")
+        read_trace(case, f"mode {enc.TRACE_MODE_NAMES[mode]}")
+    case.cmd(enc.trace_mode(enc.TR_LAST_FAIL), "TRACE_MODE LAST_FAIL")
+    case.comment("BUDGET at node 2: budget 3 lets nodes 0 and 1 run (1 + 2), x of node 2 never")
+    case.cmd(enc.set_budget(3), "SET_BUDGET 3")
+    case.cmd(enc.run(1), "RUN 1")
+    read_trace(case, "BUDGET: two entries, node 2 has none")
+    case.cmd(enc.set_budget(511), "SET_BUDGET 511")
+    case.comment("TIMEOUT: node 1's response never comes (its transition never answers)")
+    case.table(gc.mealy.Mealy([[0] * 4], [[0, -1, 0, 0]], 1))
+    case.init(0)
+    case.cmd(enc.run(1), "RUN 1: TIMEOUT at node 1")
+    read_trace(case, "TIMEOUT: entry 1 without its response (has_y 0)")
+    case.table(machine)
+    case.init(0)
+    case.comment("NO_MATCH at an unused child (CHECK cycle): node 2 made unused by two upsets")
+    case.upset("node_used", case.seq.active, (2,), 0, "node 2 unused")
+    case.upset("node_hdr_par", case.seq.active, (2,), 0, "and its parity")
+    case.cmd(enc.run(1), "RUN 1")
+    read_trace(case, "NO_MATCH after CHECK: nodes 0 and 1")
+    case.comment("BANK_ERROR at node 1 (sync bit), x taken in its first cycle: has_y 0")
+    case.load(path3(), note="again")
+    case.upset("node_sync", case.seq.active, (1,), 0, "node 1 sync bit")
+    case.cmd(enc.run(2), "RUN 2")
+    read_trace(case, "BANK_ERROR: node 1 without a response")
+    case.clear_fail()
+    case.comment("a quiet RUN records the same: ALL keeps its last experiment")
+    case.load(path3(), note="again")
+    case.cmd(enc.trace_mode(enc.TR_ALL), "TRACE_MODE ALL")
+    case.cmd(enc.run(4, quiet=True), "RUN 4 quiet")
+    read_trace(case, "quiet RUN: experiment 4 kept")
+    case.comment("READ_EXT while an experiment is recording: the kept trace (experiment 1),")
+    case.comment("never the one being recorded")
+    case.latency(25, 25)
+    case.cmd(enc.run(2), "RUN 2, slow target")
+    case.wait_verdicts(len(case.seq.verdicts) + 1)
+    case.raw("idle 30")
+    case.cmd(enc.read_ext(enc.XI_TRACE_HDR), "READ_EXT TRACE_HDR during experiment 2")
+    for index in range(3):
+        case.cmd(enc.read_ext(enc.XI_TRACE_ENTRY, index), f"READ_EXT TRACE_ENTRY {index}")
+    case.drain()
+    case.latency(1, 1)
+    case.cmd(enc.read_ext(enc.XI_TRACE_ENTRY, gc.PARAMS.NODES), "TRACE_ENTRY index NODES: RANGE")
+    case.cmd(enc.read_ext(9), "READ_EXT item 9: RANGE")
+    case.clear_fail()
+    case.comment("re-arm: TRACE_MODE clears the kept trace; with none kept every other field of")
+    case.comment("TRACE_HDR is 0, the mode among them (STATE2 shows the mode)")
+    case.cmd(enc.trace_mode(enc.TR_FIRST_FAIL), "TRACE_MODE FIRST_FAIL")
+    read_trace(case, "nothing kept after the re-arm")
+    return case
+
+
+# ---------------------------------------------------------------- irq
+def read_irq(case, note=""):
+    case.drain()
+    case.cmd(enc.read_ext(enc.XI_IRQ), note or "READ_EXT IRQ")
+
+
+def case_irq_sources():
+    rng = np.random.default_rng(4200)
+    case = gc.Case("irq_sources", "each of the nine interrupt sources set and cleared, the mask, "
+                   "and clears at the edge of a new event")
+    case.table(gc.single_state_machine())
+    case.init(0)
+    case.comment("out of reset everything is masked: events set status, irq stays low")
+    case.load(path3(), note="VALIDATE_DONE")
+    case.cmd(enc.run(1), "RUN 1: RUN_DONE")
+    read_irq(case)
+    case.raw("irq 0")
+    case.cmd(enc.irq_mask(1 << enc.IRQ_RUN_DONE), "IRQ_MASK RUN_DONE")
+    read_irq(case)
+    case.raw("irq 1")
+    clear_irq(case)
+    read_irq(case)
+    case.raw("irq 0")
+    case.cmd(enc.irq_mask(ALL_IRQ), "IRQ_MASK all")
+    # ERROR comes last in the case: what is checked before it does not depend on its edge.
+    for source in [b for b in range(enc.IRQ_N) if b != enc.IRQ_ERROR]:
+        case.comment(f"source {enc.IRQ_NAMES[source]}")
+        clear_irq(case)
+        if source == enc.IRQ_VERDICT:
+            case.raw("illegal 3 1")
+            case.drain_model()
+            case.target.illegal = (3, 1)
+            case.cmd(enc.run(1), "RUN 1: ILLEGAL_Y")
+        elif source == enc.IRQ_BANK_ERROR:
+            case.load(path3(), note="again")
+            case.upset("yalpha_par", case.seq.active, (), 0, "alphabet parity")
+            case.cmd(enc.run(1), "RUN 1: BANK_ERROR at the root")
+        elif source == enc.IRQ_LIN_ALARM:
+            automaton = linear.random_automaton(rng, 4, gc.PARAMS.M, gc.PARAMS.L, 1, 1)
+            gc.lin_directives(case, automaton)
+            case.raw("linstate 0110")
+            masks = linear.rows_to_masks(automaton.reconstruction(1), automaton.m)
+            gc.set_lin(case, masks, 1)
+            case.cmd(enc.lin_test(1), "LIN_TEST 1")
+            case.raw("linrun 10 0")
+            case.seq.lin_injection_used()
+            case.seq.irq_event(enc.IRQ_LIN_ALARM)
+        elif source == enc.IRQ_PERIOD_FAIL:
+            case.load(path3(), note="again")
+            per = Periodic(case, 100, 1)
+            span = run_span([Experiment(3)])[0]
+            bad = run_span([Experiment(1, enc.NO_MATCH)], sends_summary=True)[0]
+            per.plan(schedule(100, [span, bad], 100).starts)
+            per.arm()
+            per.wait(1, -2)
+            case.raw("illegal 3 1")
+            case.drain_model()
+            case.target.illegal = (3, 1)
+            per.start(1)
+            case.drain_model()
+            per.wait(1, 40)
+            per.abort()
+        elif source == enc.IRQ_OVERRUN:
+            case.load(one_node_tree(), note="one node")
+            per = Periodic(case, 64, 1)
+            fast = run_span([Experiment(1)])[0]
+            slow = run_span([Experiment(1)], latency=70)[0]
+            out = schedule(64, [slow, fast, fast], 64 * 2)
+            per.plan(out.starts, out.overruns)
+            case.latency(70, 70)
+            per.arm()
+            case.raw("idle 3")
+            case.raw("latency 1 1")
+            per.start(1, overrun=True)
+            per.start(2)
+            case.drain_model()
+            per.wait(2, 20)
+            per.abort()
+        elif source == enc.IRQ_TRACE:
+            case.cmd(enc.trace_mode(enc.TR_ALL), "TRACE_MODE ALL")
+            case.cmd(enc.run(1), "RUN 1")
+        elif source == enc.IRQ_VALIDATE_DONE:
+            case.cmd(enc.validate(), "VALIDATE")
+        else:
+            case.cmd(enc.run(2), "RUN 2")
+        read_irq(case, f"READ_EXT IRQ after {enc.IRQ_NAMES[source]}")
+        case.raw("irq 1")
+        case.cmd(enc.irq_clear(1 << source), f"IRQ_CLEAR {enc.IRQ_NAMES[source]}")
+        read_irq(case)
+        case.clear_fail()
+    case.comment("a clear of VERDICT around the edge of a NO_MATCH verdict: RUN taken in e, its")
+    case.comment("response accepted in e+3 and the verdict made at that edge; IRQ_CLEAR after 0,")
+    case.comment("1 and 2 NOPs strobes in e+2 (before: stays set), e+3 (same edge: stays set) and")
+    case.comment("e+4 (after: cleared)")
+    case.load(no_match_tree(), note="NO_MATCH at node 0")
+    for nops in range(3):
+        clear_irq(case)
+        case.cmd(enc.run(1), "RUN 1: NO_MATCH")
+        for _ in range(nops):
+            case.cmd(enc.nop(), "NOP")
+        case.cmd(enc.irq_clear(1 << enc.IRQ_VERDICT), "IRQ_CLEAR VERDICT")
+        if nops < 2:
+            case.seq.irq_event(enc.IRQ_VERDICT)
+        read_irq(case)
+        case.clear_fail()
+    case.cmd(enc.irq_mask(0), "IRQ_MASK 0")
+    read_irq(case)
+    case.raw("irq 0")
+    case.cmd(enc.irq_mask(ALL_IRQ), "IRQ_MASK all")
+    case.comment("source ERROR")
+    clear_irq(case)
+    case.cmd(enc.nop(), "NOP: the clear's edge before the error's")
+    case.cmd(enc.nop(), "NOP")
+    case.cmd(enc.ext_sub(9), "sub-opcode 9: UNKNOWN_OP")
+    read_irq(case, "READ_EXT IRQ after ERROR")
+    case.raw("irq 1")
+    case.cmd(enc.irq_clear(1 << enc.IRQ_ERROR), "IRQ_CLEAR ERROR")
+    read_irq(case)
+    case.comment("a clear and a new ERROR event at one edge: IRQ_CLEAR then a bad word at once,")
+    case.comment("and with one and two NOPs between (the bit stays set where the edges meet)")
+    for nops in range(3):
+        clear_irq(case)
+        case.cmd(enc.ext_sub(12), "sub-opcode 12: UNKNOWN_OP")
+        case.drain()
+        case.cmd(enc.irq_clear(1 << enc.IRQ_ERROR), "IRQ_CLEAR ERROR")
+        for _ in range(nops):
+            case.cmd(enc.nop(), "NOP")
+        case.cmd(enc.ext_sub(13), "sub-opcode 13: UNKNOWN_OP")
+        read_irq(case)
+    return case
+
+
+# ---------------------------------------------------------------- checked copies
+def case_copy_window():
+    case = gc.Case("copy_window", "upsets of the weights and the alphabet after the node's "
+                   "first cycle: the walker uses its checked copies; the next experiment's start "
+                   "or a VALIDATE re-check finds the upset")
+    setup(case)
+    for array, indices, bit, note, stall in (
+            ("sym_weight", (0,), 1, "weight of the root's symbol", "xdelay 12"),
+            ("sym_weight", (1,), 0, "weight of node 1's symbol, before node 1", "latency 20 20"),
+            ("yalpha", (), 0, "alphabet bit 0, before the root's response", "latency 20 20"),
+            ("yalpha_par", (), 0, "alphabet parity", "latency 20 20")):
+        case.load(path3(), note="again")
+        case.comment(f"{note}: deposited while the root waits ({stall})")
+        case.raw(stall)
+        case.cmd(enc.run(2), "RUN 2")
+        case.raw("idle 4")
+        case.upset(array, case.seq.active, indices, bit, note, quiet_first=False)
+        # back to an always-ready target before experiment 2, which the model has so (xdelay
+        # holds for one symbol only)
+        if not stall.startswith("xdelay"):
+            case.raw("latency 1 1")
+        case.drain()
+        gc._fault_effects(case)
+    case.comment("the VALIDATE re-check during the RUN finds it (TABLE_PARITY); the running")
+    case.comment("experiment ends OK on its copies, the repeats are cancelled")
+    case.load(path3(), note="again")
+    case.raw("latency 20 20")
+    case.cmd(enc.run(3), "RUN 3")
+    case.raw("idle 4")
+    case.upset("sym_weight", case.seq.active, (2,), 0, "weight of node 2's symbol",
+               quiet_first=False)
+    case.cmd(enc.validate(active=True), "VALIDATE active")
+    case.drain()
+    case.raw("latency 1 1")
+    gc._fault_effects(case)
+    return case
+
+
+V2_CASES = [case_periodic_upset, case_periodic_overrun, case_periodic_abort_edge,
+            case_periodic_stop, case_periodic_swap, case_trace_modes, case_irq_sources,
+            case_copy_window]
