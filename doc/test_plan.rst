@@ -116,3 +116,54 @@ waiting for the response       ``c_reset_wait_y``           top/t11_diag
 holding a verdict              ``c_reset_verdict``          top/t11_homing
 holding a SUMMARY              ``c_reset_summary``          top/latency_sweep
 =============================  ===========================  ==================================
+
+Release 2.0: interrupt, failure trace, periodic check, walker parity
+====================================================================
+
+The tests named in this section are the top-level tests written to hit each point (their cases
+come from ``model/gen_cases_v2.py``, or from ``tests/cases/`` for ``_hand``); a ``make coverage``
+run on the 2.0 RTL has not yet confirmed them. The top bench also checks ``irq`` in every cycle
+against its own model of irq_ctl (``tb/top/tb_irq_check_pkg.sv``), and the start cycle of every
+period's RUN against the model's period schedule (``model/periodic.py``).
+
+==========================================  =================================  ==============================
+feature                                     cover point                        test that hits it
+==========================================  =================================  ==============================
+irq VERDICT set, cleared                    ``c_irq_set_verdict``,             top/irq_sources
+                                            ``c_irq_cleared_verdict``
+irq BANK_ERROR set, cleared                 ``c_irq_set_bank_error``,          top/irq_sources
+                                            ``c_irq_cleared_bank_error``
+irq LIN_ALARM set, cleared                  ``c_irq_set_lin_alarm``,           top/irq_sources
+                                            ``c_irq_cleared_lin_alarm``
+irq PERIOD_FAIL set, cleared                ``c_irq_set_period_fail``,         top/irq_sources
+                                            ``c_irq_cleared_period_fail``
+irq OVERRUN set, cleared                    ``c_irq_set_overrun``,             top/irq_sources
+                                            ``c_irq_cleared_overrun``
+irq TRACE set, cleared                      ``c_irq_set_trace``,               top/irq_sources
+                                            ``c_irq_cleared_trace``
+irq ERROR set, cleared                      ``c_irq_set_error``,               top/irq_sources
+                                            ``c_irq_cleared_error``
+irq VALIDATE_DONE set, cleared              ``c_irq_set_validate_done``,       top/irq_sources
+                                            ``c_irq_cleared_validate_done``
+irq RUN_DONE set, cleared                   ``c_irq_set_run_done``,            top/irq_sources
+                                            ``c_irq_cleared_run_done``
+IRQ_CLEAR at the edge of a new event        ``c_irq_clear_with_event``         top/irq_sources
+trace kept in FIRST_FAIL                    ``c_trace_keep_first_fail``        top/trace_modes
+trace kept in LAST_FAIL                     ``c_trace_keep_last_fail``         top/trace_modes
+trace kept in ALL                           ``c_trace_keep_all``               top/trace_modes
+kept trace ending OK                        ``c_trace_kept_ok``                top/trace_modes
+kept trace ending NO_MATCH (also after      ``c_trace_kept_no_match``          top/trace_modes
+a CHECK cycle)
+kept trace ending ILLEGAL_Y                 ``c_trace_kept_illegal_y``         top/irq_sources
+kept trace ending TIMEOUT                   ``c_trace_kept_timeout``           top/trace_modes
+kept trace ending BUDGET                    ``c_trace_kept_budget``            top/trace_modes
+kept trace ending BANK_ERROR                ``c_trace_kept_bank_error``        top/trace_modes
+periodic overrun                            ``c_periodic_overrun``             top/periodic_overrun
+failing period                              ``c_periodic_fail``                top/periodic_stop
+stop after the first failing period         ``c_periodic_stop``                top/periodic_stop
+ABORT between periods                       ``c_periodic_abort_between``       top/periodic_abort_edge
+SWAP during a periodic check                ``c_periodic_swap``                top/periodic_swap
+BANK_ERROR from a selected candidate's      ``c_bank_error_candidate``         top/walker_reg_upset_hand
+parity
+BANK_ERROR from a checked copy's parity     ``c_bank_error_copy``              top/copy_window
+==========================================  =================================  ==============================

@@ -14,9 +14,9 @@ from .trees import CHILD, LEAF, NONE, Node, StoredTree
 ALL_IRQ = (1 << enc.IRQ_N) - 1
 
 
-def path3():
+def path3(yalpha=(0, 1, 2, 3)):
     """Nodes 0, 1, 2 with x 0, 1, 2 (weights 1, 2, 3), branch 0 on, LEAF 1 at the end."""
-    return gc.path_tree([0, 1, 2], [1, 2, 3, 4], label=1)
+    return gc.path_tree([0, 1, 2], [1, 2, 3, 4], label=1, yalpha=yalpha)
 
 
 def no_match_tree():
@@ -283,16 +283,16 @@ def case_trace_modes():
     case = gc.Case("trace_modes", "the failure trace in every mode, every ending, read back "
                    "entry by entry; quiet RUN the same as loud; re-arm")
     machine = gc.single_state_machine()
-    # node 1 answers never on x=1 in state 1: a second table for TIMEOUT
-    setup(case)
+    # Alphabet {0, 1, 2}: the injected response 3 is ILLEGAL_Y.
+    setup(case, path3((0, 1, 2)))
     for mode in range(4):
         case.cmd(enc.trace_mode(mode), f"TRACE_MODE {enc.TRACE_MODE_NAMES[mode]}")
-        case.comment("RUN 3 all OK, then RUN 3 whose first experiment gets response 3: NO_MATCH")
+        case.comment("RUN 3 all OK, then RUN 3 whose first experiment gets response 3: ILLEGAL_Y")
         case.cmd(enc.run(3), "RUN 3")
         case.drain()
         case.raw("illegal 3 1")
         case.target.illegal = (3, 1)
-        case.cmd(enc.run(3), "RUN 3, the first fails (NO_MATCH: response 3 selects a NONE branch)")
+        case.cmd(enc.run(3), "RUN 3, the first fails (ILLEGAL_Y)")
         read_trace(case, f"mode {enc.TRACE_MODE_NAMES[mode]}")
     case.cmd(enc.trace_mode(enc.TR_LAST_FAIL), "TRACE_MODE LAST_FAIL")
     case.comment("BUDGET at node 2: budget 3 lets nodes 0 and 1 run (1 + 2), x of node 2 never")
@@ -313,7 +313,7 @@ def case_trace_modes():
     case.cmd(enc.run(1), "RUN 1")
     read_trace(case, "NO_MATCH after CHECK: nodes 0 and 1")
     case.comment("BANK_ERROR at node 1 (sync bit), x taken in its first cycle: has_y 0")
-    case.load(path3(), note="again")
+    case.load(path3((0, 1, 2)), note="again")
     case.upset("node_sync", case.seq.active, (1,), 0, "node 1 sync bit")
     case.cmd(enc.run(2), "RUN 2")
     read_trace(case, "BANK_ERROR: node 1 without a response")

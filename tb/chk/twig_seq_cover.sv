@@ -29,7 +29,24 @@ module twig_seq_cover
     input logic commit_ack,
     input logic [3:0] commit_k,
     input logic [3:0] order_k,
-    input logic [R_SUM_W-1:0] budget
+    input logic [R_SUM_W-1:0] budget,
+    // Release 2.0: the interrupt, the trace, the periodic check and the walker's parity checks.
+    input logic [IRQ_N-1:0] irq_events,
+    input logic irq_clr,
+    input logic [IRQ_N-1:0] irq_clr_bits,
+    input logic [IRQ_N-1:0] irq_status,
+    input logic [1:0] trace_mode,
+    input logic trace_kept,
+    input logic [2:0] trace_status,
+    input logic trace_keep_event,
+    input logic per_active,
+    input logic per_stop,
+    input logic per_abort,
+    input logic per_run_idle,
+    input logic walker_parity_error,
+    input logic walker_copy_fault,
+    input logic walker_cand_fault,
+    input logic walker_entry_fault
 );
   logic cmd_take;
   logic res_take;
@@ -237,6 +254,117 @@ module twig_seq_cover
   c_reset_summary :
   cover property (@(posedge clk) $fell(rst_n) && $past(walker_state) == WS_SUMMARY);
 
+  // ---------------------------------------------------------------- interrupt (2.0)
+  c_irq_set_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_VERDICT] ##1 irq_status[IRQ_VERDICT]);
+  c_irq_cleared_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_VERDICT] && irq_clr && irq_clr_bits[IRQ_VERDICT] && !irq_events[IRQ_VERDICT]
+      ##1 !irq_status[IRQ_VERDICT]);
+  c_irq_set_bank_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_BANK_ERROR] ##1 irq_status[IRQ_BANK_ERROR]);
+  c_irq_cleared_bank_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_BANK_ERROR] && irq_clr && irq_clr_bits[IRQ_BANK_ERROR] && !irq_events[IRQ_BANK_ERROR]
+      ##1 !irq_status[IRQ_BANK_ERROR]);
+  c_irq_set_lin_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_LIN_ALARM] ##1 irq_status[IRQ_LIN_ALARM]);
+  c_irq_cleared_lin_alarm :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_LIN_ALARM] && irq_clr && irq_clr_bits[IRQ_LIN_ALARM] && !irq_events[IRQ_LIN_ALARM]
+      ##1 !irq_status[IRQ_LIN_ALARM]);
+  c_irq_set_period_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_PERIOD_FAIL] ##1 irq_status[IRQ_PERIOD_FAIL]);
+  c_irq_cleared_period_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_PERIOD_FAIL] && irq_clr && irq_clr_bits[IRQ_PERIOD_FAIL] && !irq_events[IRQ_PERIOD_FAIL]
+      ##1 !irq_status[IRQ_PERIOD_FAIL]);
+  c_irq_set_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_OVERRUN] ##1 irq_status[IRQ_OVERRUN]);
+  c_irq_cleared_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_OVERRUN] && irq_clr && irq_clr_bits[IRQ_OVERRUN] && !irq_events[IRQ_OVERRUN]
+      ##1 !irq_status[IRQ_OVERRUN]);
+  c_irq_set_trace :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_TRACE] ##1 irq_status[IRQ_TRACE]);
+  c_irq_cleared_trace :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_TRACE] && irq_clr && irq_clr_bits[IRQ_TRACE] && !irq_events[IRQ_TRACE]
+      ##1 !irq_status[IRQ_TRACE]);
+  c_irq_set_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_ERROR] ##1 irq_status[IRQ_ERROR]);
+  c_irq_cleared_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_ERROR] && irq_clr && irq_clr_bits[IRQ_ERROR] && !irq_events[IRQ_ERROR]
+      ##1 !irq_status[IRQ_ERROR]);
+  c_irq_set_validate_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_VALIDATE_DONE] ##1 irq_status[IRQ_VALIDATE_DONE]);
+  c_irq_cleared_validate_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_VALIDATE_DONE] && irq_clr && irq_clr_bits[IRQ_VALIDATE_DONE] && !irq_events[IRQ_VALIDATE_DONE]
+      ##1 !irq_status[IRQ_VALIDATE_DONE]);
+  c_irq_set_run_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !irq_status[IRQ_RUN_DONE] ##1 irq_status[IRQ_RUN_DONE]);
+  c_irq_cleared_run_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_RUN_DONE] && irq_clr && irq_clr_bits[IRQ_RUN_DONE] && !irq_events[IRQ_RUN_DONE]
+      ##1 !irq_status[IRQ_RUN_DONE]);
+  // A clear naming a bit at the edge of a new event of that bit: it stays set.
+  c_irq_clear_with_event :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_clr && |(irq_clr_bits & irq_events));
+
+  // ---------------------------------------------------------------- failure trace (2.0)
+  c_trace_keep_first_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trace_keep_event && trace_mode == TRACE_FIRST_FAIL);
+  c_trace_keep_last_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trace_keep_event && trace_mode == TRACE_LAST_FAIL);
+  c_trace_keep_all :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_keep_event && trace_mode == TRACE_ALL);
+  c_trace_kept_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_kept && trace_status == ST_OK);
+  c_trace_kept_no_match :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_kept && trace_status == ST_NO_MATCH);
+  c_trace_kept_illegal_y :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_kept && trace_status == ST_ILLEGAL_Y);
+  c_trace_kept_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_kept && trace_status == ST_TIMEOUT);
+  c_trace_kept_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_kept && trace_status == ST_BUDGET);
+  c_trace_kept_bank_error :
+  cover property (@(posedge clk) disable iff (!rst_n) trace_kept && trace_status == ST_BANK_ERROR);
+
+  // ---------------------------------------------------------------- periodic check (2.0)
+  c_periodic_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_events[IRQ_OVERRUN]);
+  c_periodic_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_events[IRQ_PERIOD_FAIL]);
+  // The check ends after a failing period with the stop flag, not by ABORT.
+  c_periodic_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      per_active && per_stop && irq_events[IRQ_PERIOD_FAIL] && !per_abort ##1 !per_active);
+  c_periodic_abort_between :
+  cover property (@(posedge clk) disable iff (!rst_n) per_abort && per_active && per_run_idle);
+  c_periodic_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) swap_taken && per_active);
+
+  // ---------------------------------------------------------------- walker parity (2.0)
+  c_bank_error_candidate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walker_parity_error && walker_cand_fault && !walker_copy_fault && !walker_entry_fault);
+  c_bank_error_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) walker_parity_error && walker_copy_fault);
+
 endmodule
 
 bind twig_seq twig_seq_cover #(
@@ -266,5 +394,21 @@ bind twig_seq twig_seq_cover #(
     .commit_ack(ctl_lin.commit_ack),
     .commit_k(ctl_lin.commit_k),
     .order_k(ctl_lin.order_k),
-    .budget(twig_seq_pkg::R_SUM_W'(ctl_walk.budget))
+    .budget(twig_seq_pkg::R_SUM_W'(ctl_walk.budget)),
+    .irq_events(u_irq_ctl.events),
+    .irq_clr(ctl_irq.clr),
+    .irq_clr_bits(ctl_irq.clr_bits),
+    .irq_status(ctl_irq.status_q),
+    .trace_mode(ctl_trace.mode_q),
+    .trace_kept(ctl_trace.kept),
+    .trace_status(ctl_trace.hdr_status),
+    .trace_keep_event(irq_evt.trace_kept),
+    .per_active(ctl_per.active),
+    .per_stop(ctl_per.stop),
+    .per_abort(ctl_per.abort),
+    .per_run_idle(walk_per.run_idle),
+    .walker_parity_error(u_walker.parity_error),
+    .walker_copy_fault(u_walker.copy_fault),
+    .walker_cand_fault(u_walker.sel_slot_fault),
+    .walker_entry_fault(u_walker.hdr_fault || u_walker.slots_fault)
 );

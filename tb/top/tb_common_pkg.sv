@@ -212,7 +212,11 @@ package tb_common_pkg;
     UP_SYM_WEIGHT,
     UP_SYM_WEIGHT_PAR,
     UP_YALPHA,
-    UP_YALPHA_PAR
+    UP_YALPHA_PAR,
+    // The walker's own registers (wupset): a candidate's branch value, the checked copies.
+    UP_W_CAND_VALUE,
+    UP_W_WCOPY,
+    UP_W_YCOPY
   } upset_array_e;
 
   typedef struct {
@@ -235,6 +239,9 @@ package tb_common_pkg;
       UP_SYM_WEIGHT: return "sym_weight";
       UP_SYM_WEIGHT_PAR: return "sym_weight_par";
       UP_YALPHA: return "yalpha";
+      UP_W_CAND_VALUE: return "walker cand_value";
+      UP_W_WCOPY: return "walker wcopy";
+      UP_W_YCOPY: return "walker ycopy";
       default: return "yalpha_par";
     endcase
   endfunction

@@ -533,6 +533,42 @@ package tb_host_pkg;
           response_cycle = sync.cycle + 1;
         end
         "upset": upset(tokens);
+        // wupset cand_value <slot> <bit> | wcopy <symbol> <bit> | ycopy <bit>: one bit of the
+        // walker's candidate or checked-copy registers flipped in the middle of the next cycle.
+        "wupset": begin
+          upset_t request;
+          request.bank  = 0;
+          request.index = 0;
+          request.slot  = 0;
+          if (tokens.size() < 3) fail("wupset needs a register and a bit");
+          case (tokens[1])
+            "cand_value": begin
+              need(tokens, 4);
+              request.array = UP_W_CAND_VALUE;
+              request.slot = dec(tokens[2]);
+              request.bit_index = dec(tokens[3]);
+              if (request.slot >= cfg.num_resp || request.bit_index >= cfg.val_w)
+                fail("wupset: slot or bit outside");
+            end
+            "wcopy": begin
+              need(tokens, 4);
+              request.array = UP_W_WCOPY;
+              request.index = dec(tokens[2]);
+              request.bit_index = dec(tokens[3]);
+              if (request.index >= cfg.num_sym || request.bit_index >= cfg.w_w)
+                fail("wupset: symbol or bit outside");
+            end
+            "ycopy": begin
+              need(tokens, 3);
+              request.array = UP_W_YCOPY;
+              request.bit_index = dec(tokens[2]);
+              if (request.bit_index >= cfg.num_resp) fail("wupset: bit outside");
+            end
+            default: fail($sformatf("wupset: unknown register '%s'", tokens[1]));
+          endcase
+          port_chk.register_upset = 1;
+          sync.upsets.push_back(request);
+        end
         "periodwait": begin
           need(tokens, 3);
           period_wait(dec(tokens[1]), signed_dec(tokens[2]));

@@ -35,6 +35,8 @@ package tb_port_checker_pkg;
     longint unsigned expected_starts[$];
     longint unsigned per_starts[$];
     int unsigned per_runs;
+    // A walker register was upset (wupset): its copy check may end the experiment in any cycle.
+    bit register_upset;
     // Every experiment's end, for the irq check's TRACE source.
     exp_end_t ends[$];
     bit abort_pending;
@@ -111,6 +113,7 @@ package tb_port_checker_pkg;
       clear_cycles.delete();
       swap_outstanding = 0;
       per_mode = 0;
+      register_upset = 0;
       phase = P_IDLE;
       steps_in_experiment = 0;
       taken_first_cycle = 0;
@@ -198,6 +201,7 @@ package tb_port_checker_pkg;
         );
       steps_in_experiment = 0;
       experiments++;
+      register_upset = 0;
       note_end(cycle, status);
       phase = P_VERDICT;
     endfunction
@@ -296,6 +300,11 @@ package tb_port_checker_pkg;
           if (t == 2 && taken_first_cycle && pins.walk_valid &&
               pins.walk_data[29:27] == ST_BANK_ERROR) begin
             // Parity error in a node whose x was taken in its first cycle: x counts as applied.
+            verdict_valid(pins.walk_data, 0, 1, cycle);
+          end else if (register_upset && pins.walk_valid &&
+                       pins.walk_data[29:27] == ST_BANK_ERROR) begin
+            // A checked copy upset in the walker's registers: BANK_ERROR at the end of the
+            // cycle it is seen in, the symbol taken counts.
             verdict_valid(pins.walk_data, 0, 1, cycle);
           end else if (t == cfg.timeout_cyc + 1) begin
             // Nothing accepted up to t = TIMEOUT_CYC: the TIMEOUT verdict is registered then.

@@ -138,10 +138,14 @@ module tb_twig_seq #(
           dut.u_tree_bank.sym_weight_par[bank][node] = ~dut.u_tree_bank.sym_weight_par[bank][node];
           UP_YALPHA:
           dut.u_tree_bank.yalpha[bank][bit_index] = ~dut.u_tree_bank.yalpha[bank][bit_index];
+          UP_W_CAND_VALUE:
+          dut.u_walker.cand_value[slot][bit_index] = ~dut.u_walker.cand_value[slot][bit_index];
+          UP_W_WCOPY: dut.u_walker.wcopy[node][bit_index] = ~dut.u_walker.wcopy[node][bit_index];
+          UP_W_YCOPY: dut.u_walker.ycopy[bit_index] = ~dut.u_walker.ycopy[bit_index];
           default: dut.u_tree_bank.yalpha_par[bank] = ~dut.u_tree_bank.yalpha_par[bank];
         endcase
         // The bank checker excuses a storage change in a cycle that counts an upset.
-        dut.u_tree_bank.u_tree_bank_chk.upset_count++;
+        if (upset.array < UP_W_CAND_VALUE) dut.u_tree_bank.u_tree_bank_chk.upset_count++;
         $display("[cycle %0d] upset: %s bank %0d index %0d slot %0d bit %0d flipped", cycle + 1,
                  upset_name(upset.array), bank, node, slot, bit_index);
       end
