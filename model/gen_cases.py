@@ -1736,9 +1736,10 @@ def main(argv):
         makers = WIDE_CASES
     else:
         makers = []
-    if PARAMS == Params():
-        from .gen_cases_v2 import V2_CASES  # the 2.0 cases use this module's Case
-        makers = makers + V2_CASES
+    if makers:
+        # The 2.0 cases use this module's Case; at a wider set those without lin_chk.
+        from .gen_cases_v2 import V2_CASES, V2_WIDE_CASES
+        makers = makers + (V2_CASES if PARAMS == Params() else V2_WIDE_CASES)
     for make in makers + PARAM_CASES:
         case = make()
         (outdir / f"{case.name}.case").write_text(case.text())

@@ -517,3 +517,6 @@ def case_copy_window():
 V2_CASES = [case_periodic_upset, case_periodic_overrun, case_periodic_abort_edge,
             case_periodic_stop, case_periodic_swap, case_trace_modes, case_irq_sources,
             case_copy_window]
+# The cases that hold at a set whose every field is at least as wide as at the defaults (the
+# interrupt case commits lin_chk rows of M=4, L=2).
+V2_WIDE_CASES = [case for case in V2_CASES if case is not case_irq_sources]
