@@ -6,6 +6,7 @@ tb/top/tb_target_pkg.sv
 tb/top/tb_lin_block_pkg.sv
 tb/top/tb_lin_recon_pkg.sv
 tb/top/tb_res_monitor_pkg.sv
+tb/top/tb_irq_check_pkg.sv
 tb/top/tb_port_checker_pkg.sv
 tb/soak/tb_soak_model_pkg.sv
 tb/soak/tb_soak_host_pkg.sv

@@ -10,6 +10,7 @@ package tb_soak_host_pkg;
   import tb_target_pkg::*;
   import tb_lin_recon_pkg::*;
   import tb_res_monitor_pkg::*;
+  import tb_irq_check_pkg::*;
   import tb_soak_model_pkg::*;
 
   localparam int WAIT_LIMIT = 40_000;  // longest wait for cmd_ready (a SWAP waits a boundary)
@@ -35,6 +36,7 @@ package tb_soak_host_pkg;
     tb_target target;
     tb_lin_recon recon;
     tb_res_monitor monitor;
+    tb_irq_check irq_chk;
     tb_soak_model model;
 
     // Read by the bench module every cycle.
@@ -102,10 +104,18 @@ package tb_soak_host_pkg;
         OPC_SET_LIN_ROW: return 32'h0800_0000;
         OPC_SET_LIN: return 32'h0FFF_FFF0;
         OPC_VALIDATE: return 32'h0FFF_FFFE;
-        OPC_RUN: return 32'h0FFF_EF00;
+        // RUN: stop [14] is reserved without periodic [13]; the periodic bit itself never is.
+        OPC_RUN: return word[F_PERIODIC_BIT] ? 32'h0FFF_8F00 : 32'h0FFF_CF00;
         OPC_READ: return 32'h0000_00FF;
-        default:  // OPC_EXT: CLEAR_FAIL and LIN_TEST; an unknown sub-opcode takes anything
-        return (word[F_SUB_LSB+:F_SUB_W] == SUB_LIN_TEST) ? 32'h00FF_FF00 : 32'h00FF_FFFF;
+        default:  // OPC_EXT by sub-opcode; an unknown sub-opcode takes anything
+        case (word[F_SUB_LSB+:F_SUB_W])
+          SUB_LIN_TEST: return 32'h00FF_FF00;
+          SUB_TRACE_MODE: return 32'h00FF_FFFC;
+          SUB_IRQ_MASK, SUB_IRQ_CLEAR: return 32'h00FF_0000;
+          SUB_SET_PERIOD: return 32'h0000_0000;
+          SUB_READ_EXT: return 32'h000F_FFE0;
+          default: return 32'h00FF_FFFF;
+        endcase
       endcase
     endfunction
 
@@ -290,7 +300,7 @@ package tb_soak_host_pkg;
       int bank;
       roll = pick(0, 99);
       bank = chance(80) ? shadow() : model.active;
-      if (roll < 8) send(w_ext(pick(2, 15), pick(0, 255)));  // UNKNOWN_OP
+      if (roll < 8) send(w_ext(pick(7, 15), pick(0, 255)));  // UNKNOWN_OP
       else if (roll < 20) send(range_error());
       else if (roll < 30) begin
         case (pick(
@@ -361,6 +371,130 @@ package tb_soak_host_pkg;
         default: return w_ext(SUB_LIN_TEST, chance(50) ? 0 : (pick(1, 255) | (1 << pick(L, 7))));
       endcase
     endfunction
+
+    // The 2.0 commands whose outcome does not depend on the cycle: TRACE_MODE, IRQ_MASK and
+    // IRQ_CLEAR (the bench's irq model follows them in every cycle), SET_PERIOD outside a
+    // periodic check, READ_EXT of the period (and of the counters with no check or RUN going),
+    // and their RANGE cases.
+    task automatic v2_command();
+      case (pick(
+          0, 9
+      ))
+        0, 1: send(w_ext(SUB_TRACE_MODE, pick(0, 3)));
+        2: send(w_ext(SUB_IRQ_MASK, pick(0, (1 << IRQ_N) - 1)));
+        3: send(w_ext(SUB_IRQ_CLEAR, pick(0, (1 << IRQ_N) - 1)));
+        4:
+        send(w_ext(chance(50) ? SUB_IRQ_MASK : SUB_IRQ_CLEAR, pick(0, 511) | (1 << pick(IRQ_N, 15))
+             ));
+        5: send(w_ext(SUB_SET_PERIOD, pick(0, PERIOD_MIN - 1)));  // RANGE
+        6: if (!model.per_active) send(w_ext(SUB_SET_PERIOD, pick(PERIOD_MIN, 5000)));
+        7: send(w_ext(SUB_READ_EXT, pick(XI_STATE2 + 1, 15) << F_XITEM_LSB));  // RANGE
+        8: send(w_ext(SUB_READ_EXT, 32'(XI_PERIOD) << F_XITEM_LSB));
+        default:
+        if (model.idle_now(vif.busy, sync.cycle + 1) && !model.per_active && vif.cmd_ready)
+          drive(w_ext(SUB_READ_EXT, pick(XI_PER_DONE, XI_PER_OVERRUN) << F_XITEM_LSB));
+      endcase
+    endtask
+
+    // A tree every experiment of which presents the root's x (root used, within the budget)
+    // and a bank with good parity everywhere: a period's RUN starts with an x on the pins.
+    function bit periodic_ready();
+      int b;
+      b = model.active;
+      if (!model.validated[b] || !model.node_used[b][0]) return 0;
+      if (model.weight_of(b, 0) > model.budget) return 0;
+      if (model.yalpha_bad(b)) return 0;
+      for (int s = 0; s < NUM_SYM; s++) if (model.weight_bad(b, s)) return 0;
+      for (int n = 0; n < NODES; n++) begin
+        if (model.hdr_bad(b, n)) return 0;
+        if (model.node_used[b][n])
+          for (int r = 0; r < NUM_RESP; r++) if (model.branch_bad(b, n, r)) return 0;
+      end
+      return 1;
+    endfunction
+
+    // A periodic check: every response answers within a cycle and res is never stalled, so
+    // each period's RUN (at most n * (2 * NODES + 2) cycles and its SUMMARY) ends well before
+    // the next period start. Now and then an illegal response fails a period. During it only
+    // commands whose outcome does not depend on the cycle, a RUN (PERIODIC); then ABORT away
+    // from a period start and away from a repeat boundary, or the check ends on its own
+    // (stop after a failing period); then the counters are read.
+    task automatic periodic_check();
+      int count;
+      int period;
+      int cycles;
+      int next_tab[];
+      int out_tab [];
+      bit stop;
+      bit found;
+      found = 0;
+      for (int i = 0; i < WINDOW_TRIES && !found; i++) begin
+        found = vif.cmd_ready && sync.cycle > last_cmd_cycle + 3 && sb.pending(SRC_CMD) == 0 &&
+            model.idle_now(vif.busy, sync.cycle + 1) && periodic_ready();
+        if (!found) next_cycle();
+      end
+      if (!found) begin
+        windows_missed++;
+        return;
+      end
+      target.set_latency(1, 1);
+      target.xstall_percent = 0;
+      target.mute_left = 0;
+      monitor.resstall_percent = 0;
+      // A table whose every transition answers: no TIMEOUT stretches a RUN past its period.
+      next_tab = new[4 * NUM_SYM];
+      out_tab = new[4 * NUM_SYM];
+      foreach (next_tab[i]) begin
+        next_tab[i] = pick(0, 3);
+        out_tab[i]  = pick(0, NUM_RESP - 1);
+      end
+      target.set_table(4, NUM_SYM, NUM_RESP, next_tab, out_tab);
+      count  = pick(1, 3);
+      // Stop on fail is left to the directed case periodic_stop.
+      stop   = 0;
+      period = count * (2 * NODES + 8) + 40 + pick(0, 200);
+      send(w_ext(SUB_SET_PERIOD, period));
+      irq_chk.plan_overruns('{});
+      send(w_run(count, 0) | (32'(1) << F_PERIODIC_BIT) | (32'(stop) << F_STOP_BIT));
+      cycles = pick(2, 6) * period;
+      for (int c = 0; c < cycles && model.per_active; c++) begin
+        if (chance(2)) begin
+          case (pick(
+              0, 5
+          ))
+            0: send(w_run(pick(1, 4), chance(50)));  // PERIODIC
+            1: send(w_ext(SUB_READ_EXT, 32'(XI_PERIOD) << F_XITEM_LSB));
+            2: send(w_ext(SUB_TRACE_MODE, pick(0, 3)));
+            3: send(w_ext(SUB_IRQ_CLEAR, pick(0, (1 << IRQ_N) - 1)));
+            4: begin
+              target.illegal_value = pick(0, NUM_RESP - 1);
+              target.illegal_left  = 1;
+              next_cycle();
+            end
+            default: send(opc(OPC_NOP));
+          endcase
+        end else next_cycle();
+      end
+      if (model.per_active) begin
+        found = 0;
+        for (int i = 0; i < WAIT_LIMIT && !found; i++) begin
+          longint unsigned strobe;
+          strobe = sync.cycle + 2;
+          found = vif.cmd_ready && model.per_active &&
+              !(strobe + 2 >= model.per_next && strobe <= model.per_next + 2) &&
+              !(strobe <= model.per_next - period + 2) &&
+              (model.exp_state == E_WAIT_X || model.exp_state == E_WAIT_Y ||
+               (!model.run_active && !model.boundary_pending));
+          if (!found) next_cycle();
+        end
+        if (model.per_active) drive(opc(OPC_ABORT));
+      end
+      for (int i = 0; i < WAIT_LIMIT && (vif.busy || sb.outstanding() != 0); i++) next_cycle();
+      idle(3);
+      for (int item = XI_PER_DONE; item <= XI_PER_OVERRUN; item++)
+        send(w_ext(SUB_READ_EXT, item << F_XITEM_LSB));
+      target.illegal_left = 0;
+    endtask
 
     // A READ of any item but LIN_K (sent in a quiet window), of a branch slot only once known.
     function logic [31:0] random_read();
@@ -710,6 +844,9 @@ package tb_soak_host_pkg;
       up.bank = b;
       up.slot = pick(0, NUM_RESP - 1);
       up.bit_index = 0;
+      // Since 2.0 every weight is checked at each experiment's start, also of a symbol no node
+      // has: such an upset lands only while an experiment runs, before the next start.
+      if (!(model.exp_state == E_WAIT_X || model.exp_state == E_WAIT_Y)) syms.delete();
       if (syms.size() > 0 && (nodes.size() == 0 || chance(30))) begin
         up.index = syms[pick(0, syms.size()-1)];
         if (chance(50)) begin
@@ -770,7 +907,7 @@ package tb_soak_host_pkg;
       lin_rate = 100;
       lin_fault_next = 1;
       send(w_run(pick(2, 6), chance(30)));
-      for (int i = pick(1, 4); i > 0; i--) send(w_ext(pick(2, 15), 0));
+      for (int i = pick(1, 4); i > 0; i--) send(w_ext(pick(7, 15), 0));
       set_lin(pick(2, K_MAX));
       monitor.resstall_percent = resstall_saved;
     endtask
@@ -812,6 +949,8 @@ package tb_soak_host_pkg;
         set_lin(pick(2, K_MAX));
       end else if (roll < 720) lin_fault_next = 1;
       else if (roll < 735) contention();
+      else if (roll < 760) v2_command();
+      else if (roll < 766) periodic_check();
       else idle(pick(1, 40));
     endtask
 

@@ -85,6 +85,26 @@ package tb_soak_model_pkg;
     int step_t;  // the specification's timeout counter t of the current step
     bit first_x_due;  // the RUN's first experiment entered its root: x valid two cycles after
     int last_pass_weight;  // heaviest path of the last VALIDATE pass
+    // The walker's checked copies of the weights and the alphabet, taken at experiment start.
+    bit [W_W-1:0] exp_w[NUM_SYM];
+    bit [NUM_RESP-1:0] exp_ya;
+    bit exp_copy_bad;
+    // The periodic check (period_tmr). Period starts are at arm + k periods; the stimulus keeps
+    // every period's RUN shorter than the period, so no start is an overrun.
+    int period_reg;
+    bit per_active;
+    bit per_run;  // the RUN in progress is a period's
+    bit per_aborted;  // ABORT during the period's RUN: it is the check's last
+    bit per_stop;
+    int per_count;
+    longint unsigned per_next;  // cycle of the next period start
+    int per_done;
+    int per_failed;
+    int unsigned per_checks;
+    int unsigned per_runs_done;
+    int unsigned per_runs_failed;
+    int unsigned per_zero_summaries;
+    int unsigned ext_reads;
 
     // lin_chk mismatch records since the last commit (STATUS lincnt).
     int lin_mismatches;
@@ -161,6 +181,12 @@ package tb_soak_model_pkg;
       run_seen = 0;
       first_x_due = 0;
       last_pass_weight = 0;
+      period_reg = PERIOD_RESET;
+      per_active = 0;
+      per_run = 0;
+      per_aborted = 0;
+      per_done = 0;
+      per_failed = 0;
     endfunction
 
     function void clear_bank(int b);
@@ -206,18 +232,23 @@ package tb_soak_model_pkg;
         );
     endfunction
 
-    // The walker's check in the first cycle of an entered node: header, every branch slot, the
-    // weight of its symbol and the output alphabet.
+    // The walker's check in the first cycle of an entered node: header and every branch slot;
+    // the checked copies of the weights and the alphabet (all of them, from experiment start).
     function bit entry_bad(int b, int n);
       bit bad;
       if (!hdr_bad(b, n)) slots_known(b, n);
-      bad = hdr_bad(b, n) || weight_bad(b, node_sym[b][n]) || yalpha_bad(b);
+      bad = hdr_bad(b, n) || exp_copy_bad;
       for (int r = 0; r < NUM_RESP; r++) bad |= branch_bad(b, n, r);
       return bad;
     endfunction
 
     function int weight_of(int b, int n);
       return int'(sym_weight[b][node_sym[b][n]]);
+    endfunction
+
+    // The weight of a node's symbol as the walker has it during an experiment: its copy.
+    function int copy_weight_of(int b, int n);
+      return int'(exp_w[node_sym[b][n]]);
     endfunction
 
     // ------------------------------------------------------------ storage upsets
@@ -294,13 +325,13 @@ package tb_soak_model_pkg;
       int b;
       b = exp_bank;
       if (!node_used[b][node]) begin
-        if (hdr_bad(b, node)) verdict(ST_BANK_ERROR, node, 1);
+        if (hdr_bad(b, node) || exp_copy_bad) verdict(ST_BANK_ERROR, node, 1);
         else begin
           if (node != 0) unused_children++;
           verdict(ST_NO_MATCH, from, 1);
         end
-      end else if (exp_sum + weight_of(b, node) > exp_budget) begin
-        if (hdr_bad(b, node) || weight_bad(b, node_sym[b][node])) verdict(ST_BANK_ERROR, node, 1);
+      end else if (exp_sum + copy_weight_of(b, node) > exp_budget) begin
+        if (hdr_bad(b, node) || exp_copy_bad) verdict(ST_BANK_ERROR, node, 1);
         else verdict(ST_BUDGET, node, 1);
       end else begin
         exp_node  = node;
@@ -313,6 +344,12 @@ package tb_soak_model_pkg;
       exp_budget = budget;
       exp_sum = 0;
       exp_steps = 0;
+      exp_copy_bad = yalpha_bad(exp_bank);
+      for (int s = 0; s < NUM_SYM; s++) begin
+        exp_w[s] = sym_weight[exp_bank][s];
+        exp_copy_bad |= weight_bad(exp_bank, s);
+      end
+      exp_ya = yalpha[exp_bank];
       decide(0, 0);
     endfunction
 
@@ -321,7 +358,7 @@ package tb_soak_model_pkg;
       int slot;
       int child;
       b = exp_bank;
-      if (!yalpha[b][y]) begin
+      if (!exp_ya[y]) begin
         verdict(ST_ILLEGAL_Y, exp_node);
         return;
       end
@@ -341,7 +378,7 @@ package tb_soak_model_pkg;
 
     function void x_taken();
       exp_steps++;
-      exp_sum += weight_of(exp_bank, exp_node);
+      exp_sum += copy_weight_of(exp_bank, exp_node);
     endfunction
 
     // One cycle of the x and y streams. t = 1 in the first cycle x is valid for a step; the
@@ -433,10 +470,27 @@ package tb_soak_model_pkg;
           repeats_left--;
           start_experiment();
         end else begin
+          bit cut;
+          cut = repeats_left > 0;
           if (repeats_left > 0) cancels_by_flag++;
           repeats_left = 0;
           run_active   = 0;
-          if (run_quiet)
+          if (per_run) begin
+            // A period's RUN speaks only when it failed or is the check's last.
+            if (non_ok > 0 || cut || per_aborted || !per_active)
+              sb.add(SRC_WALK, make_summary(
+                     R_COUNT_W'(completed), R_COUNT_W'(non_ok), first_status, R_LEAF_W'(first_leaf)
+                     ));
+            per_done++;
+            per_runs_done++;
+            if (non_ok > 0) begin
+              per_failed++;
+              per_runs_failed++;
+            end
+            if (cut || (non_ok > 0 && per_stop)) per_active = 0;
+            per_run = 0;
+            per_aborted = 0;
+          end else if (run_quiet)
             sb.add(SRC_WALK, make_summary(
                    R_COUNT_W'(completed), R_COUNT_W'(non_ok), first_status, R_LEAF_W'(first_leaf)));
         end
@@ -654,9 +708,17 @@ package tb_soak_model_pkg;
           default: return 1;
         endcase
         OPC_EXT:
-        if (word[F_SUB_LSB+:F_SUB_W] == SUB_LIN_TEST)
+        case (word[F_SUB_LSB+:F_SUB_W])
+          SUB_LIN_TEST:
           return word[F_INJ_LSB+:F_INJ_W] != 0 && (word[F_INJ_LSB+:F_INJ_W] >> L) == 0;
-        else return 1;
+          SUB_IRQ_MASK, SUB_IRQ_CLEAR: return (word[F_IRQ_LSB+:F_IRQ_W] >> IRQ_N) == 0;
+          SUB_SET_PERIOD: return word[F_PERIOD_LSB+:F_PERIOD_W] >= PERIOD_MIN;
+          SUB_READ_EXT:
+          return word[F_XITEM_LSB+:F_XITEM_W] <= XI_STATE2 &&
+              !(word[F_XITEM_LSB+:F_XITEM_W] == XI_TRACE_ENTRY &&
+                word[F_TINDEX_LSB+:F_TINDEX_W] >= NODES);
+          default: return 1;
+        endcase
         default: return 1;
       endcase
     endfunction
@@ -716,7 +778,7 @@ package tb_soak_model_pkg;
       sub = word[F_SUB_LSB+:F_SUB_W];
       b = int'(word[BANK_BIT]);
       commands++;
-      if (opcode == OPC_EXT && sub != SUB_CLEAR_FAIL && sub != SUB_LIN_TEST) begin
+      if (opcode == OPC_EXT && sub > SUB_READ_EXT) begin
         error(ERR_UNKNOWN_OP, word);
         return;
       end
@@ -747,15 +809,27 @@ package tb_soak_model_pkg;
           // and its busy is never used by the stimulus.
           if (run_seen && cycle == run_cycle + 1)
             $fatal(1, "[cycle %0d] soak: stimulus sent RUN in the cycle after a RUN", cycle);
-          if (pins.busy) error(ERR_BUSY, word);
+          if (per_active) error(ERR_PERIODIC, word);
+          else if (pins.busy) error(ERR_BUSY, word);
           else if (!validated[active]) error(ERR_NO_TREE, word);
           else begin
+            if (word[F_PERIODIC_BIT]) begin
+              // The arm strobe in the next cycle: the first RUN starts as any RUN does, and the
+              // first period start is one period after the strobe.
+              per_active = 1;
+              per_checks++;
+              per_stop  = word[F_STOP_BIT];
+              per_count = int'(word[F_COUNT_LSB+:F_COUNT_W]);
+              per_next  = cycle + 1 + longint'(period_reg);
+            end
+            per_run = word[F_PERIODIC_BIT];
+            per_aborted = 0;
             if (run_active) $fatal(1, "[cycle %0d] soak: busy low during a RUN", cycle);
             runs++;
             run_cycle  = cycle;
             run_seen   = 1;
             run_active = 1;
-            run_quiet  = word[F_QUIET_BIT];
+            run_quiet  = word[F_QUIET_BIT] || word[F_PERIODIC_BIT];
             if (run_quiet) quiet_runs++;
             repeats_left = int'(word[F_COUNT_LSB+:F_COUNT_W]) - 1;
             completed = 0;
@@ -771,6 +845,15 @@ package tb_soak_model_pkg;
         OPC_ABORT: begin
           if (run_active && repeats_left > 0) aborts_in_run++;
           repeats_left = 0;
+          if (per_active) begin
+            per_active = 0;
+            if (run_active) per_aborted = 1;
+            else begin
+              // The check's end word when no RUN is in progress.
+              sb.add(SRC_WALK, make_summary('0, '0, ST_OK, '0));
+              per_zero_summaries++;
+            end
+          end
         end
         OPC_STATUS: begin
           // Sent only with no RUN in progress, or while the experiment waits for a response
@@ -785,12 +868,72 @@ package tb_soak_model_pkg;
         end
         OPC_READ: expect_cmd(read_word(word));
         OPC_EXT:
-        if (sub == SUB_CLEAR_FAIL) begin
-          fail = 0;
-          bank_error = 0;
-        end else if (recon.active_k == 0) error(ERR_NOT_ARMED, word);
+        case (sub)
+          SUB_CLEAR_FAIL: begin
+            fail = 0;
+            bank_error = 0;
+          end
+          SUB_LIN_TEST: if (recon.active_k == 0) error(ERR_NOT_ARMED, word);
+          SUB_SET_PERIOD: period_reg = int'(word[F_PERIOD_LSB+:F_PERIOD_W]);
+          SUB_READ_EXT: begin
+            ext_reads++;
+            expect_cmd(ext_word(word, cycle));
+          end
+          default: ;  // TRACE_MODE, IRQ_MASK, IRQ_CLEAR: the bench's irq model follows them
+        endcase
         default: ;  // NOP, SET_LIN_ROW, SET_LIN: lin_chk's model decodes them
       endcase
+    endfunction
+
+    // READ_EXT of the items the stimulus reads: the period register always; the counters only
+    // with no periodic check active and no RUN in progress.
+    function logic [31:0] ext_word(logic [31:0] word, longint unsigned cycle);
+      logic [F_XITEM_W-1:0] item;
+      item = word[F_XITEM_LSB+:F_XITEM_W];
+      case (item)
+        XI_PERIOD: return make_ext_report(item, R_EXT_PAYLOAD_W'(period_reg));
+        XI_PER_DONE, XI_PER_FAILED, XI_PER_OVERRUN: begin
+          if (per_active || run_active)
+            $fatal(1, "[cycle %0d] soak: stimulus read a period counter during a check", cycle);
+          return make_ext_report(
+              item,
+              R_EXT_PAYLOAD_W'(item == XI_PER_DONE ? per_done :
+                                                        item == XI_PER_FAILED ? per_failed : 0)
+          );
+        end
+        default:   $fatal(1, "[cycle %0d] soak: stimulus sent READ_EXT %08h", cycle, word);
+      endcase
+      return '0;
+    endfunction
+
+    // A period start of the active check in the coming cycle: its strobe is there and the
+    // walker's IDLE cycle sees it, so its RUN starts as one whose word was taken now.
+    function void period_tick(longint unsigned cycle);
+      if (!per_active || cycle + 1 != per_next) return;
+      per_next = per_next + longint'(period_reg);
+      if (run_active || boundary_pending)
+        $fatal(1, "[cycle %0d] soak: a period start found the RUN going (stimulus)", cycle);
+      if (!validated[active]) begin
+        // Its RUN cannot start: cancelled at once, the check's last word.
+        per_active = 0;
+        sb.add(SRC_WALK, make_summary('0, '0, ST_OK, '0));
+        per_done++;
+        return;
+      end
+      runs++;
+      run_cycle = cycle;
+      run_seen = 1;
+      run_active = 1;
+      run_quiet = 1;
+      per_run = 1;
+      per_aborted = 0;
+      repeats_left = per_count - 1;
+      completed = 0;
+      non_ok = 0;
+      first_status = ST_OK;
+      first_leaf = 0;
+      start_experiment();
+      first_x_due = exp_state == E_EXPECT_X;
     endfunction
 
     // One cycle of the pins, after the lin_chk model has seen it: the walker's transfers, then
@@ -811,6 +954,7 @@ package tb_soak_model_pkg;
       end else if (recon.exp_valid && recon.exp_mismatch) lin_mismatches++;
       if (pins.cmd_valid && pins.cmd_ready) command(pins.cmd_data, pins, cycle);
       resolve_boundary();
+      period_tick(cycle);
       fail |= fail_late;
       bank_error |= bank_error_late;
       fail_late = 0;
@@ -827,7 +971,7 @@ package tb_soak_model_pkg;
           verdicts_by_status[ST_ILLEGAL_Y], verdicts_by_status[ST_TIMEOUT],
           verdicts_by_status[ST_BUDGET], verdicts_by_status[ST_BANK_ERROR]);
       $display(
-          "soak: errors UNKNOWN_OP %0d RANGE %0d ACTIVE_BANK %0d NOT_VALIDATED %0d BUSY %0d NO_TREE %0d NOT_ARMED %0d",
+          "soak: errors UNKNOWN_OP %0d RANGE %0d ACTIVE_BANK %0d NOT_VALIDATED %0d BUSY %0d NO_TREE %0d NOT_ARMED %0d (PERIODIC below)",
           errors_by_reason[ERR_UNKNOWN_OP], errors_by_reason[ERR_RANGE],
           errors_by_reason[ERR_ACTIVE_BANK], errors_by_reason[ERR_NOT_VALIDATED],
           errors_by_reason[ERR_BUSY], errors_by_reason[ERR_NO_TREE],
@@ -848,7 +992,12 @@ package tb_soak_model_pkg;
           cancels_by_flag, strays_seen);
       $display("soak: %0d experiments ended at a child left unused by a double flip",
                unused_children);
+      $display(
+          "soak: %0d periodic checks, %0d periods done, %0d failed, %0d all-zero SUMMARY words; %0d PERIODIC errors; %0d READ_EXT",
+          per_checks, per_runs_done, per_runs_failed, per_zero_summaries,
+          errors_by_reason[ERR_PERIODIC], ext_reads);
     endfunction
+
 
     // The soak must have reached every outcome it is there to check; a seed that did not is a
     // failed soak, not a pass.
@@ -858,7 +1007,7 @@ package tb_soak_model_pkg;
       for (int s = ST_OK; s <= ST_BANK_ERROR; s++)
       if (s != ST_LIN_MISMATCH && verdicts_by_status[s] == 0)
         missing = {missing, $sformatf(" verdict %0d", s)};
-      for (int r = ERR_UNKNOWN_OP; r <= ERR_NOT_ARMED; r++)
+      for (int r = ERR_UNKNOWN_OP; r <= ERR_PERIODIC; r++)
       if (errors_by_reason[r] == 0) missing = {missing, $sformatf(" error %0d", r)};
       for (int r = VF_BAD_SYMBOL; r <= VF_TABLE_PARITY; r++)
       if (validates_by_reason[r] == 0) missing = {missing, $sformatf(" VALIDATE fail %0d", r)};
@@ -870,6 +1019,9 @@ package tb_soak_model_pkg;
       if (swaps_at_boundary == 0) missing = {missing, " SWAP at a boundary"};
       if (statuses_idle == 0 || statuses_running == 0) missing = {missing, " STATUS"};
       if (upsets == 0) missing = {missing, " upset"};
+      if (per_checks == 0) missing = {missing, " periodic check"};
+      if (per_runs_failed == 0) missing = {missing, " failing period"};
+      if (ext_reads == 0) missing = {missing, " READ_EXT"};
       if (missing != "") $fatal(1, "soak: not reached:%s", missing);
     endfunction
   endclass

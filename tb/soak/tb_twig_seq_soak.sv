@@ -12,6 +12,7 @@ module tb_twig_seq_soak;
   import tb_lin_block_pkg::*;
   import tb_lin_recon_pkg::*;
   import tb_res_monitor_pkg::*;
+  import tb_irq_check_pkg::*;
   import tb_port_checker_pkg::*;
   import tb_soak_model_pkg::*;
   import tb_soak_host_pkg::*;
@@ -60,7 +61,8 @@ module tb_twig_seq_soak;
       .lin_rec_mismatch(pins.lin_rec_mismatch),
       .lin_alarm(pins.lin_alarm),
       .busy(pins.busy),
-      .fail(pins.fail)
+      .fail(pins.fail),
+      .irq(pins.irq)
   );
 
   // Probes of the three word streams into res_tx, for the round-robin order model only.
@@ -82,6 +84,7 @@ module tb_twig_seq_soak;
   tb_res_monitor monitor;
   tb_res_order order;
   tb_port_checker port_chk;
+  tb_irq_check irq_chk;
   tb_soak_model model;
   tb_soak_host host;
 
@@ -148,6 +151,7 @@ module tb_twig_seq_soak;
   function automatic pins_t sample_pins();
     pins_t sample;
     sample.rst_n = pins.rst_n;
+    sample.irq = pins.irq;
     sample.cmd_valid = pins.cmd_valid;
     sample.cmd_ready = pins.cmd_ready;
     sample.cmd_data = pins.cmd_data;
@@ -241,6 +245,8 @@ module tb_twig_seq_soak;
             sample.lin_alarm
         );
       port_chk.tick(sample, cycle);
+      while (port_chk.ends.size() > 0) irq_chk.ends.push_back(port_chk.ends.pop_front());
+      irq_chk.tick(sample, cycle);
       // A held response stays back until the host lets it go.
       if (host.hold_responses)
         foreach (target.responses[i])
@@ -274,8 +280,10 @@ module tb_twig_seq_soak;
     monitor = new(sb, target);
     order = new();
     port_chk = new();
+    irq_chk = new();
     model = new(sb, recon);
     host = new(pins, sync, sb, target, recon, monitor, model);
+    host.irq_chk = irq_chk;
 
     // The linear block: y1 = u1, y2 = s, s(t+1) = s(t) + u2, so rows y1(0) ^ y4(1) and
     // y2(0) ^ y2(1) reconstruct u at any k from 2 to K_MAX.
@@ -312,6 +320,7 @@ module tb_twig_seq_soak;
     host.run(soak_cycles);
 
     port_chk.report();
+    irq_chk.report();
     recon.report();
     order.report();
     model.report();

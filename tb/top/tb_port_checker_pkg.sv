@@ -349,6 +349,14 @@ package tb_port_checker_pkg;
                   "[cycle %0d] quiet RUN's SUMMARY two cycles after the last response, not in the cycle its OK verdict would have been",
                   cycle
               );
+            // The last experiment ended OK in the cycle after its response, not shown.
+            if (steps_in_experiment > 0) begin
+              hidden_ok++;
+              experiments++;
+              steps_in_experiment = 0;
+              remaining--;
+              note_end(cycle - 1, ST_OK);
+            end
             verdict_valid(pins.walk_data, 0, 0, cycle);
           end else if (pins.walk_valid) check_verdict(pins, cycle);
           else if (run_quiet) begin
