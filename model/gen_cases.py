@@ -384,10 +384,11 @@ def case_errors():
     case.status()
     case.run(1)  # NO_TREE after reset
     # 0xE is READ and 0xF a page of sub-commands: E0000000 reads LIN_K, F0000000 is CLEAR_FAIL,
-    # EFFFFFFF reads ROW_ACTIVE of row 7 (RANGE); sub-opcodes 2..15 of 0xF are unknown.
+    # EFFFFFFF reads ROW_ACTIVE of row 7 (RANGE); sub-opcodes 7..15 of 0xF are unknown (2..15
+    # in 1.0).
     for word, note in ((0xE0000000, "READ LIN_K"), (0xF0000000, "CLEAR_FAIL"),
                        (0xEFFFFFFF, "READ row 7: RANGE"), (0xF8000001, "unknown sub-opcode 8"),
-                       (0xF7000000, "unknown sub-opcode 7 (2 is TRACE_MODE since 2.0)"), (0xFF000000, "unknown sub-opcode F")):
+                       (0xF7000000, "unknown sub-opcode 7"), (0xFF000000, "unknown sub-opcode F")):
         case.cmd(word, note)
     tree = path_tree([0, 1], [3, 4, 0, 0], label=7)
     case.comment("tree into bank B, with rejected writes in between")
