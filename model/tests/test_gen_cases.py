@@ -12,11 +12,14 @@ NAMES = ["t11_sync", "t11_homing", "t11_diag", "random_trees_1", "random_trees_2
          "storage_validate", "storage_recheck", "readback", "quiet_run", "lin_selftest",
          "random_release_1", "random_release_2", "random_release_3", "random_release_4",
          "param_ranges", "param_trees_1", "param_trees_2", "param_paths", "param_lin_1",
-         "param_lin_2", "param_storage"]
+         "param_lin_2", "param_storage",
+         # release 2.0
+         "periodic_upset", "periodic_overrun", "periodic_abort_edge", "periodic_stop",
+         "periodic_swap", "trace_modes", "irq_sources", "copy_window"]
 DIRECTIVES = {"table", "t", "init", "latency", "xstall", "resstall", "mute", "illegal", "cmd",
               "expect", "wait", "drain", "latency_check", "reset", "linsys", "A", "B", "C", "D",
               "linstate", "lin_rows", "linrun", "linseq", "linfault", "end", "upset", "fail",
-              "idle", "linbg", "linwait"}
+              "idle", "linbg", "linwait", "periodwait", "per_starts", "per_overruns", "irq"}
 
 
 def test_generator(tmp_path):
