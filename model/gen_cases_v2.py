@@ -483,7 +483,8 @@ def case_copy_window():
                    "or a VALIDATE re-check finds the upset")
     setup(case)
     for array, indices, bit, note, stall in (
-            ("sym_weight", (0,), 1, "weight of the root's symbol", "xdelay 12"),
+            ("sym_weight", (0,), 1, "weight of the root's symbol, before its response",
+             "latency 20 20"),
             ("sym_weight", (1,), 0, "weight of node 1's symbol, before node 1", "latency 20 20"),
             ("yalpha", (), 0, "alphabet bit 0, before the root's response", "latency 20 20"),
             ("yalpha_par", (), 0, "alphabet parity", "latency 20 20")):
@@ -493,10 +494,8 @@ def case_copy_window():
         case.cmd(enc.run(2), "RUN 2")
         case.raw("idle 4")
         case.upset(array, case.seq.active, indices, bit, note, quiet_first=False)
-        # back to an always-ready target before experiment 2, which the model has so (xdelay
-        # holds for one symbol only)
-        if not stall.startswith("xdelay"):
-            case.raw("latency 1 1")
+        # back to an always-ready target before experiment 2, which the model has so
+        case.raw("latency 1 1")
         case.drain()
         gc._fault_effects(case)
     case.comment("the VALIDATE re-check during the RUN finds it (TABLE_PARITY); the running")
