@@ -582,10 +582,10 @@ Extended reports (cmd_rx, type 1 with ``[29:28]`` = 1, READ_EXT), by item
                                          7:0 count n of the periodic RUN
 
 TRACE_HDR, TRACE_VERDICT and TRACE_ENTRY describe the *kept* trace only (see
-"trace_buf"); ``kept`` = 0 means none is held, and then every field but
-TRACE_HDR's ``mode`` and TRACE_ENTRY's ``index`` (the index asked for) is 0,
-``valid`` included. ``valid`` is also 0 for an index at or above the kept
-trace's length, and then node, ``has_y``, y and x are 0. ``seq`` counts the traces kept (modulo 4):
+"trace_buf"); ``kept`` = 0 means none is held, and then every other field is
+0 (TRACE_HDR's ``mode`` and TRACE_ENTRY's ``index`` too; STATE2 shows the
+mode) and TRACE_ENTRY's ``valid`` is 0. ``valid`` is also 0 for an index at
+or above the kept trace's length, and then node, ``has_y``, y and x are 0. ``seq`` counts the traces kept (modulo 4):
 a host that reads the header and then the entries sees the same ``seq``
 in each word, or knows that a newer trace replaced the one it was reading.
 ``status``, ``leaf`` and ``weight_sum`` are the verdict fields of the traced
@@ -1229,8 +1229,7 @@ bit  source           event (one-cycle strobe)
 3    PERIOD_FAIL      a period's RUN ends with a non-OK verdict
 4    OVERRUN          a period start is an overrun
 5    TRACE            trace_buf keeps a trace (FIRST_FAIL: it freezes)
-6    ERROR            cmd_rx rejects a command (the first cycle its error word is
-                      offered to res_tx, one cycle after the word is taken)
+6    ERROR            cmd_rx rejects a command (the edge its error word is loaded)
 7    VALIDATE_DONE    the validator's ``done``, pass or fail
 8    RUN_DONE         a RUN ends outside a periodic check, or a periodic check
                       ends (see "period_tmr"); ABORT included

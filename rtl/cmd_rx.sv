@@ -171,7 +171,6 @@ module cmd_rx
   logic [IRQ_N-1:0] irq_bits_q;
   logic period_wr_q;
   logic [PER_W-1:0] period_q;
-  logic error_evt_q;
   logic bank_error_q;
   logic rd_req_q;
   logic rd_of_bank_q;
@@ -454,6 +453,10 @@ module cmd_rx
         );
       end
     endcase
+    // With no trace kept, a trace item reads all zero, its mode and index fields too.
+    if (!trace.kept && (rd_xitem_q inside {XI_TRACE_HDR, XI_TRACE_VERDICT, XI_TRACE_ENTRY})) begin
+      ext_payload = '0;
+    end
     read_ext_word = make_ext_report(rd_xitem_q, ext_payload);
   end
 
@@ -555,7 +558,6 @@ module cmd_rx
       mask_wr_q <= 1'b0;
       irq_clr_q <= 1'b0;
       period_wr_q <= 1'b0;
-      error_evt_q <= 1'b0;
       rd_req_q <= 1'b0;
       bank_error_q <= 1'b0;
       budget_q <= '1;
@@ -577,9 +579,6 @@ module cmd_rx
       mask_wr_q <= accept && is_irq_mask;
       irq_clr_q <= accept && is_irq_clear;
       period_wr_q <= accept && is_set_period;
-      // Registered: irq ERROR rises with the error word's first cycle on rep, which keeps the
-      // command checks off irq_ctl's input.
-      error_evt_q <= cmd_take && reject_reason != ERR_NONE;
       rd_req_q <= accept && opcode == OPC_READ && read_of_bank;
       // A bank error at the edge of a CLEAR_FAIL is a new one and stays visible.
       if (bank_error_set) begin
@@ -709,7 +708,8 @@ module cmd_rx
   assign irq.clr_bits = irq_bits_q;
 
   assign evt.bank_error = bank_error_set;
-  assign evt.error_word = error_evt_q;
+  // irq ERROR marks the edge the error word is loaded.
+  assign evt.error_word = cmd_take && (reject_reason != ERR_NONE);
   assign evt.validate_done = val.done;
 
   assign rep.valid = rep_valid_q;
