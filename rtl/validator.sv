@@ -24,7 +24,8 @@ module validator
 
   // Pipeline, one node per stage per cycle:
   //   fetch   read the node's entry from the bank (fetch_node), register it;
-  //   look-up check symbol and children, look up the stored path weight of each child;
+  //   look-up check symbol and children, look up the stored path weight of each child, and the
+  //           heaviest of each half of the branches;
   //   max     the heaviest child path;
   //   sum     own weight plus the heaviest child, store it;
   //   budget  the root's heaviest path against the budget.
@@ -107,14 +108,15 @@ module validator
   logic [NRESP-1:0][1:0] lk_kind;
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
-  // Max stage registers: each branch's stored child path (0 where none is stored or counted), and
-  // whether a branch names the node two above (in last_sum now) or the node just above (in
-  // last_sum in the sum stage).
+  // Max stage registers: the heaviest stored child path of each half of the branches (0 where
+  // none is stored or counted), and whether a branch names the node two above (in last_sum now)
+  // or the node just above (in last_sum in the sum stage).
   logic mx_valid;
   logic [NODE_W-1:0] mx_node;
   logic mx_used;
   logic [W_W-1:0] mx_weight;
-  logic [NRESP-1:0][SUM_W-1:0] mx_branch;
+  logic [SUM_W-1:0] mx_half_low;
+  logic [SUM_W-1:0] mx_half_high;
   logic mx_from_last;
   logic mx_next_from_last;
 
@@ -173,37 +175,23 @@ module validator
   // ---------------------------------------------------------------- max stage
   logic [SUM_W-1:0] mx_max;
 
-  // Heaviest branch by a balanced tree of pairwise maxima down to two values, log2(2^Y_W)-1
-  // compare levels deep rather than a chain of 2^Y_W; the last level takes the maximum of those
-  // two and the sum of the node two above (last_sum, when a branch names it) with its three
-  // compares side by side, so last_sum enters no compare chain and no mux ahead of one.
+  // The last level of the maximum: the two half maxima and the sum of the node two above
+  // (last_sum, when a branch names it), with the three compares side by side, so last_sum enters
+  // no compare chain and no mux ahead of one.
   always_comb begin
-    logic [NRESP-1:0][SUM_W-1:0] max_tree;
-    logic [SUM_W-1:0] pair_low;
-    logic [SUM_W-1:0] pair_high;
     logic [SUM_W-1:0] from_last;
     logic low_over_high;
     logic low_over_last;
     logic high_over_last;
 
-    max_tree = mx_branch;
-    for (int span = 1; span < NRESP / 2; span = span * 2) begin
-      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
-        if (max_tree[low+span] > max_tree[low]) begin
-          max_tree[low] = max_tree[low+span];
-        end
-      end
-    end
-    pair_low = max_tree[0];
-    pair_high = max_tree[NRESP/2];
     from_last = mx_from_last ? last_sum : '0;
-    low_over_high = pair_low >= pair_high;
-    low_over_last = pair_low >= from_last;
-    high_over_last = pair_high >= from_last;
+    low_over_high = mx_half_low >= mx_half_high;
+    low_over_last = mx_half_low >= from_last;
+    high_over_last = mx_half_high >= from_last;
     if (low_over_high && low_over_last) begin
-      mx_max = pair_low;
+      mx_max = mx_half_low;
     end else if (!low_over_high && high_over_last) begin
-      mx_max = pair_high;
+      mx_max = mx_half_high;
     end else begin
       mx_max = from_last;
     end
@@ -211,6 +199,8 @@ module validator
 
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
+  logic [SUM_W-1:0] lk_half_low;
+  logic [SUM_W-1:0] lk_half_high;
   logic lk_in_sum;
   logic lk_in_max;
   logic bad_symbol;
@@ -253,6 +243,23 @@ module validator
         end
       end
     end
+  end
+
+  // The maximum over each half of the branches by a balanced tree of pairwise maxima,
+  // log2(2^Y_W)-1 compare levels deep rather than a chain; the max stage takes the last level.
+  always_comb begin
+    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+
+    max_tree = lk_branch;
+    for (int span = 1; span < NRESP / 2; span = span * 2) begin
+      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
+        if (max_tree[low+span] > max_tree[low]) begin
+          max_tree[low] = max_tree[low+span];
+        end
+      end
+    end
+    lk_half_low  = max_tree[0];
+    lk_half_high = max_tree[NRESP/2];
   end
 
   assign bad_symbol = (lk_weight == '0);
@@ -400,7 +407,8 @@ module validator
   // are set only for a used node, and only in the cycle after that node's sum.
   always_ff @(posedge clk) begin
     mx_weight <= lk_weight;
-    mx_branch <= lk_branch;
+    mx_half_low <= lk_half_low;
+    mx_half_high <= lk_half_high;
     mx_from_last <= lk_in_sum;
     mx_next_from_last <= lk_in_max;
     sum_weight <= mx_weight;
