@@ -792,9 +792,10 @@ Since 2.0 the pass has five stages: fetch, look-up (the checks, the
 stored h of each child and the heaviest of each half of the branches), the
 last level of the maximum, sum, and the compare of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
 next node's look-up and the compare shared one cycle, which does not fit
-10 ns. A child whose h is not stored yet (the node one or two above, still
-in the pipeline) is flagged in the look-up and takes the sum registered in
-the cycle before, so no sum is forwarded through a maximum or an adder.
+10 ns. A child whose h is not stored yet (the node one, two or three
+above, still in the pipeline; an h is stored one cycle after its sum) is
+flagged in the look-up and takes a registered sum instead, so no sum is
+forwarded through a maximum or an adder.
 At ``done`` the validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
 checked (see tree_bank for what a pass or a fail does to the flag). cmd_rx
 stalls commands during the pass, so no write reaches the bank under it; a

@@ -29,15 +29,16 @@ module validator
   //   max     the heaviest child path;
   //   sum     own weight plus the heaviest child, store it;
   //   budget  the root's heaviest path against the budget.
-  // A node's children all have larger indices. When a node is looked up, every child at least
-  // three above it has been summed and stored; the node just above it is in the max stage and
-  // the one two above in the sum stage, so their sums are not stored yet. The look-up flags a
-  // branch naming either, and the registered sum of the node summed in the cycle before
-  // (last_sum) stands in for it: in the max stage for the node two above, in the sum stage for
-  // the node just above. No stage chains a maximum into an add or a compare of another. Faults
-  // are found in the look-up stage, in pass order; only the budget check waits for the sum. A
-  // full pass gives done NODES+4 cycles after start. The symbol weights and the output alphabet
-  // are checked in the cycle of start, ahead of every node.
+  // A node's children all have larger indices. A sum is stored one cycle after its sum stage,
+  // from last_sum, so the adder drives one register. When a node is looked up, every child at
+  // least four above it is stored; the three nodes just above it are not yet: the one just above
+  // is in the max stage, the one two above in the sum stage, the one three above in last_sum
+  // (being stored). The look-up flags a branch naming any of them, and the registered sums stand
+  // in for it: last_sum for the node two above and prev_sum for the node three above in the max
+  // stage, last_sum for the node just above in the sum stage. No stage chains a maximum into an
+  // add or a compare of another. Faults are found in the look-up stage, in pass order; only the
+  // budget check waits for the sum. A full pass gives done NODES+4 cycles after start. The symbol
+  // weights and the output alphabet are checked in the cycle of start, ahead of every node.
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -109,8 +110,8 @@ module validator
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
   // Max stage registers: the heaviest stored child path of each half of the branches (0 where
-  // none is stored or counted), and whether a branch names the node two above (in last_sum now)
-  // or the node just above (in last_sum in the sum stage).
+  // none is stored or counted), and whether a branch names the node three above (in prev_sum
+  // now), two above (in last_sum now) or just above (in last_sum in the sum stage).
   logic mx_valid;
   logic [NODE_W-1:0] mx_node;
   logic mx_used;
@@ -118,6 +119,7 @@ module validator
   logic [SUM_W-1:0] mx_half_low;
   logic [SUM_W-1:0] mx_half_high;
   logic mx_from_last;
+  logic mx_from_prev;
   logic mx_next_from_last;
 
   // Sum stage registers: the heaviest child path known so far, and whether a child is the node
@@ -129,6 +131,13 @@ module validator
   logic [SUM_W-1:0] sum_max;
   logic sum_from_last;
   logic [SUM_W-1:0] last_sum;
+
+  // The sum of the cycle before and the one before that, and the node last_sum belongs to: the
+  // pending store of a path weight.
+  logic last_valid;
+  logic last_used;
+  logic [NODE_W-1:0] last_node;
+  logic [SUM_W-1:0] prev_sum;
 
   // Budget stage: the root's heaviest path is in last_sum.
   logic bud_valid;
@@ -157,17 +166,11 @@ module validator
   logic [SUM_W-1:0] node_path_weight;
   logic over_budget;
 
-  // Both candidate sums are formed beside the compare of their addends, so the compare and the
-  // adders run side by side and only a select follows them. Cannot overflow: every path has at
-  // most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
-  logic take_last;
-  logic [SUM_W-1:0] sum_via_max;
-  logic [SUM_W-1:0] sum_via_last;
+  // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
+  logic [SUM_W-1:0] heaviest_below;
 
-  assign take_last = sum_from_last && (last_sum > sum_max);
-  assign sum_via_max = SUM_W'(sum_weight) + sum_max;
-  assign sum_via_last = SUM_W'(sum_weight) + last_sum;
-  assign node_path_weight = take_last ? sum_via_last : sum_via_max;
+  assign heaviest_below = (sum_from_last && (last_sum > sum_max)) ? last_sum : sum_max;
+  assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
 
   // ---------------------------------------------------------------- budget stage
   assign over_budget = last_sum > ctl.budget;
@@ -175,25 +178,39 @@ module validator
   // ---------------------------------------------------------------- max stage
   logic [SUM_W-1:0] mx_max;
 
-  // The last level of the maximum: the two half maxima and the sum of the node two above
-  // (last_sum, when a branch names it), with the three compares side by side, so last_sum enters
-  // no compare chain and no mux ahead of one.
+  // The last level of the maximum: the two half maxima and the sums of the nodes two and three
+  // above (when a branch names them), with the six compares side by side, so no registered sum
+  // enters a compare chain or a mux ahead of one.
   always_comb begin
-    logic [SUM_W-1:0] from_last;
-    logic low_over_high;
-    logic low_over_last;
-    logic high_over_last;
+    logic [3:0][SUM_W-1:0] cand;
+    logic [3:0][3:0] over;  // over[a][b]: candidate a is at least candidate b
+    logic [3:0] wins;
 
-    from_last = mx_from_last ? last_sum : '0;
-    low_over_high = mx_half_low >= mx_half_high;
-    low_over_last = mx_half_low >= from_last;
-    high_over_last = mx_half_high >= from_last;
-    if (low_over_high && low_over_last) begin
-      mx_max = mx_half_low;
-    end else if (!low_over_high && high_over_last) begin
-      mx_max = mx_half_high;
-    end else begin
-      mx_max = from_last;
+    cand[0] = mx_half_low;
+    cand[1] = mx_half_high;
+    cand[2] = mx_from_last ? last_sum : '0;
+    cand[3] = mx_from_prev ? prev_sum : '0;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        over[a][b] = cand[a] >= cand[b];
+      end
+    end
+    // The first candidate that is at least every later one and above every earlier one wins.
+    for (int a = 0; a < 4; a++) begin
+      wins[a] = 1'b1;
+      for (int b = 0; b < 4; b++) begin
+        if (b < a) begin
+          wins[a] = wins[a] && !over[b][a];
+        end else if (b > a) begin
+          wins[a] = wins[a] && over[a][b];
+        end
+      end
+    end
+    mx_max = '0;
+    for (int a = 0; a < 4; a++) begin
+      if (wins[a]) begin
+        mx_max = cand[a];
+      end
     end
   end
 
@@ -202,6 +219,7 @@ module validator
   logic [SUM_W-1:0] lk_half_low;
   logic [SUM_W-1:0] lk_half_high;
   logic lk_in_sum;
+  logic lk_in_last;
   logic lk_in_max;
   logic bad_symbol;
   logic bad_child;
@@ -214,12 +232,14 @@ module validator
     logic branch_checked;
     logic child_ok;
     logic child_in_sum;
+    logic child_in_last;
     logic child_in_max;
 
-    bad_child = 1'b0;
-    lk_in_max = 1'b0;
-    lk_in_sum = 1'b0;
-    lk_branch = '0;
+    bad_child  = 1'b0;
+    lk_in_max  = 1'b0;
+    lk_in_sum  = 1'b0;
+    lk_in_last = 1'b0;
+    lk_branch  = '0;
     for (int br = 0; br < NRESP; br++) begin
       child = lk_value[br];
       // A sync node serves every response with branch 0, so only that branch exists.
@@ -230,12 +250,15 @@ module validator
           && (int'(child) < NODES)
           && seen_used[child[NODE_W-1:0]];
       child_in_sum = sum_valid && (int'(child) == int'(sum_node));
+      child_in_last = last_valid && (int'(child) == int'(last_node));
       child_in_max = mx_valid && (int'(child) == int'(mx_node));
       if (branch_checked && (lk_kind[br] == KIND_CHILD)) begin
         if (!child_ok) begin
           bad_child = 1'b1;
         end else if (child_in_sum) begin
           lk_in_sum = 1'b1;
+        end else if (child_in_last) begin
+          lk_in_last = 1'b1;
         end else if (child_in_max) begin
           lk_in_max = 1'b1;
         end else begin
@@ -313,6 +336,7 @@ module validator
       sum_node <= LAST_NODE;
       sum_used <= 1'b0;
       bud_valid <= 1'b0;
+      last_valid <= 1'b0;
       seen_used <= '0;
       result_pass <= 1'b0;
       result_reason <= VF_NONE;
@@ -325,6 +349,8 @@ module validator
         lk_hdr_perr <= hdr_perr;
         lk_br_perr <= |slot_perr;
       end
+      // A sum made in the pass is stored in the cycle after its sum stage.
+      last_valid <= (state == S_SCAN) && sum_valid;
       case (state)
         S_IDLE: begin
           if (ctl.start) begin
@@ -402,21 +428,26 @@ module validator
     end
   end
 
-  // Data registers of the max, sum and budget stages and the stored path weights, written only
-  // for used nodes whose checks passed. last_sum is read only through the from-last flags, which
-  // are set only for a used node, and only in the cycle after that node's sum.
+  // Data registers of the max and sum stages and the stored path weights, written only for used
+  // nodes whose checks passed. last_sum and prev_sum are read only through the from-last and
+  // from-prev flags, which are set only for a used node, and only in the cycles right after that
+  // node's sum.
   always_ff @(posedge clk) begin
     mx_weight <= lk_weight;
     mx_half_low <= lk_half_low;
     mx_half_high <= lk_half_high;
     mx_from_last <= lk_in_sum;
+    mx_from_prev <= lk_in_last;
     mx_next_from_last <= lk_in_max;
     sum_weight <= mx_weight;
     sum_max <= mx_max;
     sum_from_last <= mx_next_from_last;
     last_sum <= node_path_weight;
-    if ((state == S_SCAN) && sum_valid && sum_used) begin
-      path_weight[sum_node] <= node_path_weight;
+    prev_sum <= last_sum;
+    last_node <= sum_node;
+    last_used <= sum_used;
+    if (last_valid && last_used) begin
+      path_weight[last_node] <= last_sum;
     end
   end
 
