@@ -24,12 +24,20 @@ module validator
 
   // Pipeline, one node per stage per cycle:
   //   fetch   read the node's entry from the bank (fetch_node), register it;
-  //   look-up check symbol and children, look up the children's path weights, register them;
-  //   sum     heaviest child plus own weight, store it; at the root, compare with the budget.
-  // A node's children all have larger indices, so they have left the sum stage before the node
-  // is looked up, except the node just above it, which is in the sum stage in the same cycle and
-  // whose sum is forwarded. Faults are found in the look-up stage, in pass order; only the
-  // budget check waits for the sum. A full pass gives done NODES+2 cycles after start. The symbol
+  //   look-up check symbol and children, look up the stored path weight of each child, and the
+  //           heaviest of each half of the branches;
+  //   max     the heaviest child path;
+  //   sum     own weight plus the heaviest child, store it;
+  //   budget  the root's heaviest path against the budget.
+  // A node's children all have larger indices. A sum is stored one cycle after its sum stage,
+  // from last_sum, so the adder drives one register. When a node is looked up, every child at
+  // least four above it is stored; the three nodes just above it are not yet: the one just above
+  // is in the max stage, the one two above in the sum stage, the one three above in last_sum
+  // (being stored). The look-up flags a branch naming any of them, and the registered sums stand
+  // in for it: last_sum for the node two above and prev_sum for the node three above in the max
+  // stage, last_sum for the node just above in the sum stage. No stage chains a maximum into an
+  // add or a compare of another. Faults are found in the look-up stage, in pass order; only the
+  // budget check waits for the sum. A full pass gives done NODES+4 cycles after start. The symbol
   // weights and the output alphabet are checked in the cycle of start, ahead of every node.
 
   typedef enum logic [1:0] {
@@ -101,12 +109,38 @@ module validator
   logic [NRESP-1:0][1:0] lk_kind;
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
-  // Sum stage registers.
+  // Max stage registers: the heaviest stored child path of each half of the branches (0 where
+  // none is stored or counted), and whether a branch names the node three above (in prev_sum
+  // now), two above (in last_sum now) or just above (in last_sum in the sum stage).
+  logic mx_valid;
+  logic [NODE_W-1:0] mx_node;
+  logic mx_used;
+  logic [W_W-1:0] mx_weight;
+  logic [SUM_W-1:0] mx_half_low;
+  logic [SUM_W-1:0] mx_half_high;
+  logic mx_from_last;
+  logic mx_from_prev;
+  logic mx_next_from_last;
+
+  // Sum stage registers: the heaviest child path known so far, and whether a child is the node
+  // summed in the cycle before (its sum is in last_sum).
   logic sum_valid;
   logic [NODE_W-1:0] sum_node;
   logic sum_used;
   logic [W_W-1:0] sum_weight;
-  logic [NRESP-1:0][SUM_W-1:0] sum_branch;
+  logic [SUM_W-1:0] sum_max;
+  logic sum_from_last;
+  logic [SUM_W-1:0] last_sum;
+
+  // The sum of the cycle before and the one before that, and the node last_sum belongs to: the
+  // pending store of a path weight.
+  logic last_valid;
+  logic last_used;
+  logic [NODE_W-1:0] last_node;
+  logic [SUM_W-1:0] prev_sum;
+
+  // Budget stage: the root's heaviest path is in last_sum.
+  logic bud_valid;
 
   // Per-node results of the running pass; entries of nodes not yet looked up (or summed) are
   // never read, so they need no clearing between passes.
@@ -129,45 +163,83 @@ module validator
   end
 
   // ---------------------------------------------------------------- sum stage
-  logic [SUM_W-1:0] heaviest_below;
   logic [SUM_W-1:0] node_path_weight;
   logic over_budget;
 
-  // Heaviest branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels deep
-  // rather than a chain of 2^Y_W.
-  always_comb begin
-    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+  // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
+  logic [SUM_W-1:0] heaviest_below;
 
-    max_tree = sum_branch;
-    for (int span = 1; span < NRESP; span = span * 2) begin
-      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
-        if (max_tree[low+span] > max_tree[low]) begin
-          max_tree[low] = max_tree[low+span];
+  assign heaviest_below = (sum_from_last && (last_sum > sum_max)) ? last_sum : sum_max;
+  assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
+
+  // ---------------------------------------------------------------- budget stage
+  assign over_budget = last_sum > ctl.budget;
+
+  // ---------------------------------------------------------------- max stage
+  logic [SUM_W-1:0] mx_max;
+
+  // The last level of the maximum: the two half maxima and the sums of the nodes two and three
+  // above (when a branch names them), with the six compares side by side, so no registered sum
+  // enters a compare chain or a mux ahead of one.
+  always_comb begin
+    logic [3:0][SUM_W-1:0] cand;
+    logic [3:0][3:0] over;  // over[a][b]: candidate a is at least candidate b
+    logic [3:0] wins;
+
+    cand[0] = mx_half_low;
+    cand[1] = mx_half_high;
+    cand[2] = mx_from_last ? last_sum : '0;
+    cand[3] = mx_from_prev ? prev_sum : '0;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        over[a][b] = cand[a] >= cand[b];
+      end
+    end
+    // The first candidate that is at least every later one and above every earlier one wins.
+    for (int a = 0; a < 4; a++) begin
+      wins[a] = 1'b1;
+      for (int b = 0; b < 4; b++) begin
+        if (b < a) begin
+          wins[a] = wins[a] && !over[b][a];
+        end else if (b > a) begin
+          wins[a] = wins[a] && over[a][b];
         end
       end
     end
-    heaviest_below = max_tree[0];
+    mx_max = '0;
+    for (int a = 0; a < 4; a++) begin
+      if (wins[a]) begin
+        mx_max = cand[a];
+      end
+    end
   end
-
-  // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
-  assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
-  assign over_budget = node_path_weight > ctl.budget;
 
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
+  logic [SUM_W-1:0] lk_half_low;
+  logic [SUM_W-1:0] lk_half_high;
+  logic lk_in_sum;
+  logic lk_in_last;
+  logic lk_in_max;
   logic bad_symbol;
   logic bad_child;
 
-  // Per branch: is it a CHILD that breaks the tree rules, and the heaviest path below it (0 for
-  // LEAF, NONE and branches a sync node does not use).
+  // Per branch: is it a CHILD that breaks the tree rules, and the stored heaviest path below it
+  // (0 for LEAF, NONE, branches a sync node does not use, and a child not yet stored, which is
+  // flagged instead: in the sum stage now, or in the max stage now).
   always_comb begin
     logic [VAL_W-1:0] child;
     logic branch_checked;
     logic child_ok;
     logic child_in_sum;
+    logic child_in_last;
+    logic child_in_max;
 
-    bad_child = 1'b0;
-    lk_branch = '0;
+    bad_child  = 1'b0;
+    lk_in_max  = 1'b0;
+    lk_in_sum  = 1'b0;
+    lk_in_last = 1'b0;
+    lk_branch  = '0;
     for (int br = 0; br < NRESP; br++) begin
       child = lk_value[br];
       // A sync node serves every response with branch 0, so only that branch exists.
@@ -178,16 +250,39 @@ module validator
           && (int'(child) < NODES)
           && seen_used[child[NODE_W-1:0]];
       child_in_sum = sum_valid && (int'(child) == int'(sum_node));
+      child_in_last = last_valid && (int'(child) == int'(last_node));
+      child_in_max = mx_valid && (int'(child) == int'(mx_node));
       if (branch_checked && (lk_kind[br] == KIND_CHILD)) begin
         if (!child_ok) begin
           bad_child = 1'b1;
         end else if (child_in_sum) begin
-          lk_branch[br] = node_path_weight;
+          lk_in_sum = 1'b1;
+        end else if (child_in_last) begin
+          lk_in_last = 1'b1;
+        end else if (child_in_max) begin
+          lk_in_max = 1'b1;
         end else begin
           lk_branch[br] = path_weight[child[NODE_W-1:0]];
         end
       end
     end
+  end
+
+  // The maximum over each half of the branches by a balanced tree of pairwise maxima,
+  // log2(2^Y_W)-1 compare levels deep rather than a chain; the max stage takes the last level.
+  always_comb begin
+    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+
+    max_tree = lk_branch;
+    for (int span = 1; span < NRESP / 2; span = span * 2) begin
+      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
+        if (max_tree[low+span] > max_tree[low]) begin
+          max_tree[low] = max_tree[low+span];
+        end
+      end
+    end
+    lk_half_low  = max_tree[0];
+    lk_half_high = max_tree[NRESP/2];
   end
 
   assign bad_symbol = (lk_weight == '0);
@@ -234,9 +329,14 @@ module validator
       lk_br_perr <= 1'b0;
       check_bank <= BANK_A;
       recheck <= 1'b0;
+      mx_valid <= 1'b0;
+      mx_node <= LAST_NODE;
+      mx_used <= 1'b0;
       sum_valid <= 1'b0;
       sum_node <= LAST_NODE;
       sum_used <= 1'b0;
+      bud_valid <= 1'b0;
+      last_valid <= 1'b0;
       seen_used <= '0;
       result_pass <= 1'b0;
       result_reason <= VF_NONE;
@@ -249,6 +349,8 @@ module validator
         lk_hdr_perr <= hdr_perr;
         lk_br_perr <= |slot_perr;
       end
+      // A sum made in the pass is stored in the cycle after its sum stage.
+      last_valid <= (state == S_SCAN) && sum_valid;
       case (state)
         S_IDLE: begin
           if (ctl.start) begin
@@ -280,9 +382,14 @@ module validator
           if (lk_valid) begin
             seen_used[lk_node] <= lk_used;
           end
-          sum_valid <= lk_valid;
-          sum_node  <= lk_node;
-          sum_used  <= lk_used;
+          mx_valid  <= lk_valid;
+          mx_node   <= lk_node;
+          mx_used   <= lk_used;
+          sum_valid <= mx_valid;
+          sum_node  <= mx_node;
+          sum_used  <= mx_used;
+          // Sum: the root's heaviest path goes on to the budget stage.
+          bud_valid <= root_summed;
           if (node_fault) begin
             state <= S_DONE;
             result_reason <= fault_reason;
@@ -290,10 +397,10 @@ module validator
           end else if (root_missing) begin
             state <= S_DONE;
             result_reason <= VF_NO_ROOT;
-          end else if (root_summed) begin
-            // Sum: the root's heaviest path, the last step of a pass without a fault.
+          end else if (bud_valid) begin
+            // Budget: the last step of a pass without a fault.
             state <= S_DONE;
-            result_weight <= node_path_weight;
+            result_weight <= last_sum;
             if (over_budget) begin
               result_reason <= VF_OVER_BUDGET;
             end else begin
@@ -305,25 +412,42 @@ module validator
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
+          mx_valid <= 1'b0;
           sum_valid <= 1'b0;
+          bud_valid <= 1'b0;
         end
         default: begin
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
+          mx_valid <= 1'b0;
           sum_valid <= 1'b0;
+          bud_valid <= 1'b0;
         end
       endcase
     end
   end
 
-  // Data registers of the sum stage and the stored path weights, written only for used nodes
-  // whose checks passed.
+  // Data registers of the max and sum stages and the stored path weights, written only for used
+  // nodes whose checks passed. last_sum and prev_sum are read only through the from-last and
+  // from-prev flags, which are set only for a used node, and only in the cycles right after that
+  // node's sum.
   always_ff @(posedge clk) begin
-    sum_weight <= lk_weight;
-    sum_branch <= lk_branch;
-    if ((state == S_SCAN) && sum_valid && sum_used) begin
-      path_weight[sum_node] <= node_path_weight;
+    mx_weight <= lk_weight;
+    mx_half_low <= lk_half_low;
+    mx_half_high <= lk_half_high;
+    mx_from_last <= lk_in_sum;
+    mx_from_prev <= lk_in_last;
+    mx_next_from_last <= lk_in_max;
+    sum_weight <= mx_weight;
+    sum_max <= mx_max;
+    sum_from_last <= mx_next_from_last;
+    last_sum <= node_path_weight;
+    prev_sum <= last_sum;
+    last_node <= sum_node;
+    last_used <= sum_used;
+    if (last_valid && last_used) begin
+      path_weight[last_node] <= last_sum;
     end
   end
 

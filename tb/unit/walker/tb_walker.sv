@@ -1,8 +1,8 @@
 // tb_walker: unit bench of the walker. A tree_bank model holds two trees with parity bits and
-// validated flags, a table-driven Mealy target answers on x/y with planned stalls and latencies,
-// a cmd_rx-side driver sends RUN (quiet or not), ABORT, CLEAR_FAIL, budget and swaps, a sink takes
-// words with random ready. A reference walker written from doc/spec.rst ("walker", "Timeout",
-// "Timing") predicts every verdict and SUMMARY and every cycle of it.
+// validated flags and serves the main and candidate ports, a table-driven Mealy target answers on
+// x/y with planned stalls and latencies, a cmd_rx-side driver sends RUN, ABORT, CLEAR_FAIL, budget
+// and swaps, a period_tmr-side driver and a trace sink play the walker's 2.0 partners, a sink takes
+// words with random ready. A reference walker written from doc/spec.rst predicts every word.
 module tb_walker #(
     parameter int X_W = 2,
     parameter int Y_W = 2,
@@ -62,6 +62,19 @@ module tb_walker #(
 
   word_stream_if vs ();
 
+  walk_per_if #(.RUN_W(RUN_W)) wp ();
+
+  walk_trace_if #(
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .NODES(NODES),
+      .W_W(W_W),
+      .LABEL_W(LABEL_W),
+      .RUN_W(RUN_W)
+  ) wt ();
+
+  irq_evt_if ev_if ();
+
   walker #(
       .X_W(X_W),
       .Y_W(Y_W),
@@ -83,13 +96,17 @@ module tb_walker #(
       .fail(fail_out),
       .ctl(cw.walker),
       .bank(wb.walker),
-      .verdict(vs.src)
+      .verdict(vs.src),
+      .per(wp.walker),
+      .trace(wt.walker),
+      .evt(ev_if.walker)
   );
 
   // ================================================================ tree_bank model
   // Stored bits of both banks. A parity bit is the XOR of its item as written; *_flip marks an
   // item whose stored bits no longer match it (a single-bit upset), so its parity check fails.
   int b_used[2][NODES];
+  bit b_written[2][NODES];  // written since the last CLEAR: its slots hold stored bits
   int b_sym[2][NODES];
   int b_sync[2][NODES];
   bit b_hflip[2][NODES];
@@ -129,7 +146,7 @@ module tb_walker #(
     wb.rd_hdr_par = par_of((b_used[bank][node] << (X_W + 1)) | (b_sync[bank][node] << X_W) |
                            b_sym[bank][node], X_W + 2) ^ b_hflip[bank][node];
     for (int r = 0; r < NRESP; r++) begin
-      if (b_used[bank][node] != 0) begin
+      if (b_used[bank][node] != 0 || b_written[bank][node]) begin
         wb.rd_kind[r] = 2'(b_kind[bank][node][r]);
         wb.rd_value[r] = VAL_W'(b_value[bank][node][r]);
         wb.rd_br_par[r] = par_of((b_kind[bank][node][r] << VAL_W) | b_value[bank][node][r],
@@ -146,19 +163,44 @@ module tb_walker #(
     end
     wb.rd_yalpha = NRESP'(b_yalpha[bank]);
     wb.rd_yalpha_par = par_of(b_yalpha[bank], NRESP) ^ b_aflip[bank];
+    // Candidate header ports: the header of the node each one names, on the same bank.
+    for (int r = 0; r < NRESP; r++) begin
+      int cand;
+      cand = int'(wb.cand_node[r]);
+      if (cand < NODES) begin
+        wb.cand_used[r] = 1'(b_used[bank][cand]);
+        wb.cand_sym[r] = X_W'(b_sym[bank][cand]);
+        wb.cand_sync[r] = 1'(b_sync[bank][cand]);
+        wb.cand_hdr_par[r] = par_of(
+          (b_used[bank][cand] << (X_W + 1)) | (b_sync[bank][cand] << X_W) | b_sym[bank][cand],
+          X_W + 2
+        ) ^ b_hflip[bank][cand];
+      end else begin
+        wb.cand_used[r] = 1'b0;
+        wb.cand_sym[r] = '0;
+        wb.cand_sync[r] = 1'b0;
+        wb.cand_hdr_par[r] = 1'b0;
+      end
+    end
   end
   assign wb.active_bank = active_q;
   assign wb.swap_pending = swap_req;
   assign wb.active_validated = b_valid[active_q];
 
-  // Parity faults as the walker checks them.
+  // Parity faults of stored items as the model holds them now.
   function automatic bit hdr_bad(input int bk, input int node);
     return b_hflip[bk][node];
   endfunction
 
-  function automatic bit entry_bad(input int bk, input int node);
-    bit bad = b_hflip[bk][node] || b_wflip[bk][b_sym[bk][node]] || b_aflip[bk];
+  function automatic bit slots_bad(input int bk, input int node);
+    bit bad = 1'b0;
     for (int r = 0; r < NRESP; r++) bad |= b_bflip[bk][node][r];
+    return bad;
+  endfunction
+
+  function automatic bit table_bad(input int bk);
+    bit bad = b_aflip[bk];
+    for (int s = 0; s < NSYM; s++) bad |= b_wflip[bk][s];
     return bad;
   endfunction
 
@@ -237,43 +279,73 @@ module tb_walker #(
 
   // ================================================================ reference walker
   int ex_x[NODES+1];  // symbols presented, in order
+  int ex_node[NODES+1];  // node of each presented step
+  int ex_sync[NODES+1];  // its sync flag as the walker entered it (start read or candidate)
+  int ex_sum_before[NODES+1];  // weight sum before each presented step's symbol
   int ex_nx;
   int ex_steps;  // symbols applied
   logic [31:0] ex_word;
   bit ex_fast;  // every step always-ready with latency 1
   int ex_status;
   int ex_leaf;
+  int ex_sum;
   bit ex_check;  // the verdict follows a CHECK cycle (a node decided on, not entered)
   bit ex_be_last;  // the last presented step ends in BANK_ERROR in its node's first cycle
   bit ex_be_taken;  // ... and its x was taken in that cycle
-  // Parity checks of nodes at step positions below this one were made before an upset that the
-  // prediction now includes (0: every check sees the bank as it is).
-  int be_from_step = 0;
+  bit ex_cand_be;  // the last step ends in BANK_ERROR from its selected candidate's slot
+  // The copies of the weights and the alphabet taken at the start of the current experiment.
+  int ex_wcopy[NSYM];
+  int ex_acopy;
+  // Deposits into the walker's candidate registers during the current experiment, by the step
+  // position of the node whose candidates they hit: a mask over the candidates y. dep_used marks
+  // a header deposit that flipped the candidate's used bit.
+  int dep_slot[int];
+  int dep_hdr[int];
+  int dep_used[int];
+
+  function automatic bit dep_has(input int dep[int], input int pos, input int resp);
+    if (!dep.exists(pos)) return 1'b0;
+    return 1'((dep[pos] >> resp) & 1);
+  endfunction
 
   // One experiment on bank bk from node 0, with the budget and target state at its start,
-  // consuming plans from idx on. Returns the next plan index.
+  // consuming plans from idx on. Returns the next plan index. Reads follow doc/spec.rst, "walker":
+  // the weights, the alphabet and the root header at the start; a node's branch slots and the
+  // headers its CHILD slots name in that node's entry cycle (set_view places the upsets that
+  // landed during the experiment before or after each read).
   function automatic int ref_predict(input int bk, input int budget, input int mstate,
                                      input int idx);
     int node = 0;
+    int pos = 0;
     int sum = 0;
     int steps = 0;
     int status = -1;
     int leaf = 0;
+    bit copies_bad;
+    int h_used;
+    int h_sym;
+    int h_sync;
+    bit h_bad;
     ex_nx = 0;
     ex_fast = 1'b1;
     ex_check = 1'b0;
     ex_be_last = 1'b0;
     ex_be_taken = 1'b0;
+    ex_cand_be = 1'b0;
+    set_view(0);
+    for (int s = 0; s < NSYM; s++) ex_wcopy[s] = b_weight[bk][s];
+    ex_acopy = b_yalpha[bk];
+    copies_bad = table_bad(bk);
+    h_used = b_used[bk][0];
+    h_sym = b_sym[bk][0];
+    h_sync = b_sync[bk][0];
+    h_bad = hdr_bad(bk, 0);
     // The root is decided on in the start cycle: unused or over budget, it is not entered and
-    // one CHECK cycle looks at its header (and for BUDGET the weight compared).
-    if (b_used[bk][0] == 0) begin
+    // one CHECK cycle looks at its header and the copies.
+    if (h_used == 0 || ex_wcopy[h_sym] > budget) begin
       ex_check = 1'b1;
-      status = (hdr_bad(bk, 0) && be_from_step == 0) ? int'(ST_BANK_ERROR) : int'(ST_NO_MATCH);
-      leaf = 0;
-    end else if (b_weight[bk][b_sym[bk][0]] > budget) begin
-      ex_check = 1'b1;
-      status = ((hdr_bad(bk, 0) || b_wflip[bk][b_sym[bk][0]]) && be_from_step == 0) ?
-          int'(ST_BANK_ERROR) : int'(ST_BUDGET);
+      if (h_bad || copies_bad) status = int'(ST_BANK_ERROR);
+      else status = (h_used == 0) ? int'(ST_NO_MATCH) : int'(ST_BUDGET);
       leaf = 0;
     end
     while (status < 0) begin
@@ -281,15 +353,22 @@ module tb_walker #(
       int weight;
       int resp;
       int br;
+      int kind;
+      int value;
       plan_t plan;
-      // Entered node: its x is presented; the first cycle checks its copy, weight, alphabet.
-      sym = b_sym[bk][node];
-      weight = b_weight[bk][sym];
+      set_view(pos);
+      // Entered node: its x is presented; its first cycle checks the header it was entered with,
+      // its slots as the main port returns them, and the copies.
+      sym = h_sym;
+      weight = ex_wcopy[sym];
       plan = get_plan(idx);
-      ex_x[ex_nx] = sym;
-      ex_nx++;
       if (plan.sx != 0 || plan.lat != 1 || plan.mute) ex_fast = 1'b0;
-      if (entry_bad(bk, node) && ex_nx - 1 >= be_from_step) begin
+      ex_x[ex_nx] = sym;
+      ex_node[ex_nx] = node;
+      ex_sync[ex_nx] = h_sync;
+      ex_sum_before[ex_nx] = sum;
+      ex_nx++;
+      if (h_bad || copies_bad || slots_bad(bk, node)) begin
         be_plan[idx] = 1'b1;
         idx++;
         ex_be_last = 1'b1;
@@ -297,7 +376,6 @@ module tb_walker #(
           ex_be_taken = 1'b1;
           sum += weight;
           steps++;
-          resp   = (plan.yforce >= 0) ? plan.yforce : m_out[mstate][sym];
           mstate = m_next[mstate][sym];
         end
         status = int'(ST_BANK_ERROR);
@@ -319,35 +397,59 @@ module tb_walker #(
         leaf   = node;
         break;
       end
-      if (b_yalpha[bk][resp] == 0) begin
+      if (((ex_acopy >> resp) & 1) == 0) begin
         status = int'(ST_ILLEGAL_Y);
         leaf   = node;
         break;
       end
-      br = (b_sync[bk][node] != 0) ? 0 : resp;
-      case (b_kind[bk][node][br])
+      // The selected candidate's slot is checked again from its register.
+      if (dep_has(dep_slot, pos, resp)) begin
+        ex_cand_be = 1'b1;
+        status = int'(ST_BANK_ERROR);
+        leaf = node;
+        break;
+      end
+      br = (h_sync != 0) ? 0 : resp;
+      kind = b_kind[bk][node][br];
+      value = b_value[bk][node][br];
+      case (kind)
         int'(KIND_CHILD): begin
-          int child = b_value[bk][node][br];
-          if (child >= NODES || child <= node) begin
-            // Not above the current node: NO_MATCH here at once, no child header decides it.
+          if (value >= NODES || value <= node) begin
+            // Not in range: NO_MATCH here at once, no child header decides it.
             status = int'(ST_NO_MATCH);
             leaf   = node;
-          end else if (b_used[bk][child] == 0) begin
-            // Unused child: CHECK on its header; a fault names the child.
-            bit bad = hdr_bad(bk, child) && ex_nx >= be_from_step;
-            ex_check = 1'b1;
-            status   = bad ? int'(ST_BANK_ERROR) : int'(ST_NO_MATCH);
-            leaf     = bad ? child : node;
-          end else if (sum + b_weight[bk][b_sym[bk][child]] > budget) begin
-            ex_check = 1'b1;
-            status = ((hdr_bad(bk, child) || b_wflip[bk][b_sym[bk][child]]) &&
-                      ex_nx >= be_from_step) ? int'(ST_BANK_ERROR) : int'(ST_BUDGET);
-            leaf = child;
-          end else node = child;
+          end else begin
+            int c_used = b_used[bk][value];
+            int c_sym = b_sym[bk][value];
+            int c_sync = b_sync[bk][value];
+            bit c_bad = hdr_bad(bk, value);
+            if (dep_has(dep_hdr, pos, resp)) begin
+              c_bad = 1'b1;
+              if (dep_has(dep_used, pos, resp)) c_used ^= 1;
+            end
+            if (c_used == 0 || sum + ex_wcopy[c_sym] > budget) begin
+              // Decided on, not entered: CHECK on its header from the candidate.
+              ex_check = 1'b1;
+              if (c_bad) begin
+                status = int'(ST_BANK_ERROR);
+                leaf   = value;
+              end else begin
+                status = (c_used == 0) ? int'(ST_NO_MATCH) : int'(ST_BUDGET);
+                leaf   = (c_used == 0) ? node : value;
+              end
+            end else begin
+              node = value;
+              pos++;
+              h_used = c_used;
+              h_sym  = c_sym;
+              h_sync = c_sync;
+              h_bad  = c_bad;
+            end
+          end
         end
         int'(KIND_LEAF): begin
           status = int'(ST_OK);
-          leaf   = b_value[bk][node][br];
+          leaf   = value;
         end
         default: begin
           status = int'(ST_NO_MATCH);
@@ -355,9 +457,11 @@ module tb_walker #(
         end
       endcase
     end
+    set_view(NODES + 2);
     ex_status = status;
     ex_leaf   = leaf;
     ex_steps  = steps;
+    ex_sum    = sum;
     ex_word   = make_verdict(3'(status), 8'(leaf), 13'(sum), 6'(steps));
     return idx;
   endfunction
@@ -452,6 +556,54 @@ module tb_walker #(
   int last_taken_cycle;
   bit trace;  // +trace: one line per cycle
 
+  // Trace port expectations, by the cycle they are due in (doc/spec.rst, "walker", trace port).
+  typedef struct {
+    bit start;
+    bit step;
+    int node;
+    int x;
+    int y;
+    bit has_y;
+    bit fin;
+    int status;
+    int leaf;
+    int sum;
+    int steps;
+    int index;
+  } trace_due_t;
+  trace_due_t trace_due[int];
+  int trace_steps_seen;
+  int trace_ends_seen;
+  bit x_open;  // the current step's symbol was taken and its response not yet accepted
+  int run_total;  // experiments the current RUN was started with
+  int run_exp_index;  // index of the current experiment in its RUN, 1 for the first
+  bit periodic;  // the current RUN is periodic (quiet, SUMMARY only if failed or last)
+  bit run_end_due;  // run_end is due in this cycle
+  // A loud RUN whose repeats are cancelled (the active bank not validated) may end at the edge
+  // that takes its last verdict or at the boundary after it.
+  bit run_end_early_ok;
+  bit run_end_early_seen;
+  int run_end_count;
+  // Candidate registers as the bank held their sources in the entry cycle of step cap_step.
+  int cap_step;
+  int cap_cycle;
+  int cap_node;
+  int cap_kind[NRESP];
+  int cap_value[NRESP];
+  int cap_par[NRESP];
+  int cap_in_range[NRESP];
+  int cap_used[NRESP];
+  int cap_sync[NRESP];
+  int cap_sym[NRESP];
+  int cap_hpar[NRESP];
+  int cap_over[NRESP];
+  int cand_dep_mask;  // candidates deposited into during this step: not compared
+  int cand_checks;
+  bit copy_end_req;  // a copy of the weights or the alphabet was upset in this cycle
+  int per_dc_until;  // busy is not compared up to this cycle (a periodic check's edges)
+  bit periodic_test;  // the bench plays an active period_tmr
+  bit active_seen;
+
   assign y_valid = drv_y_valid;
   assign y_data  = drv_y_data;
   assign x_ready = x_valid ? (drv_xwait >= drv_sx) : drv_idle_ready;
@@ -503,8 +655,16 @@ module tb_walker #(
     st_budget = int'(cw.budget);
     st_mstate = tgt_state;
     st_idx = ref_idx;
+    mid_upsets.delete();
+    dep_slot.delete();
+    dep_hdr.delete();
+    dep_used.delete();
+    cand_dep_mask = 0;
+    cap_step = -1;
+    x_open = 1'b0;
     ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
     start_cycle = cycle;
+    trace_due[cycle+1].start = 1'b1;
     if (last_taken_cycle > 0) gap_cycles.push_back(cycle + 1 - last_taken_cycle);
     rep--;
     step_index = 0;
@@ -515,6 +675,7 @@ module tb_walker #(
     end
     verdict_seen = 1'b0;
     exp_started++;
+    run_exp_index = exp_started - run_first_exp;
     flips_in_experiment = swap_count;
   endfunction
 
@@ -526,11 +687,13 @@ module tb_walker #(
     end else begin
       ms = MS_IDLE;
       busy_exp = 1'b0;
+      run_end_due = 1'b1;
     end
   endfunction
 
   function automatic void step_x();
     if (x_ready) begin
+      x_open = 1'b1;
       ms = MS_YW;
       if (wait_count == TIMEOUT_CYC) begin  // taken at t = T: the response cannot be in time
         ev = EV_V;
@@ -550,6 +713,7 @@ module tb_walker #(
     if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
     if (rep > 0) begin
       ms = MS_GAP;
+      run_end_early_ok = !quiet && !wb.active_validated;
       boundary_hook();
     end else end_run();
   endfunction
@@ -604,7 +768,14 @@ module tb_walker #(
       verdict_bank.push_back(int'(active_q));
       last_taken_cycle = cycle;
       if (swap_count != flips_in_experiment) fail("pointer flipped during an experiment");
-      if (rep_before_abort == 0) begin
+      if (rep_before_abort == 0 && periodic && run_non_ok == 0 && wp.active && !cw.run_abort) begin
+        // A periodic RUN, all OK, not the last of its check: it ends without a word.
+        if (vs.valid)
+          fail($sformatf("periodic RUN: word %s offered at the end of an all-OK RUN", vstr(vs.data)
+               ));
+        ms = MS_IDLE;
+        run_end_due = 1'b1;
+      end else if (rep_before_abort == 0) begin
         if (!vs.valid) fail("quiet RUN: SUMMARY not offered in the cycle its OK verdict would be");
         ms = MS_SUMW;
         sum_wait = 0;
@@ -651,6 +822,7 @@ module tb_walker #(
       run_words++;
       ms = MS_IDLE;
       busy_exp = 1'b0;
+      run_end_due = 1'b1;
     end else ms = MS_SUM;
   endfunction
 
@@ -661,8 +833,18 @@ module tb_walker #(
     bit in_exp;
     bit gap_cancel;
     bit made;
+    bit copy_end;
+    bit x_taken_now;
     int rep_before_abort;
-    resp_now  = drv_y_valid && (drv_y_kind == 1);
+    mon_state_t ms_before;
+    resp_now = drv_y_valid && (drv_y_kind == 1);
+    ms_before = ms;
+    x_taken_now = x_valid && x_ready;
+    copy_end = copy_end_req && (ms == MS_XW || ms == MS_YW || (ms == MS_FIRST && ev == EV_X));
+    if (copy_end_req && !copy_end) fail("bench: copy upset outside a wait");
+    copy_end_req = 1'b0;
+    trace_cycle();
+    candidate_cycle();
     stray_now = drv_y_valid && (drv_y_kind != 1);
     tb_unit_pkg::check_count++;
     if (trace)
@@ -704,12 +886,13 @@ module tb_walker #(
       fail("control output unknown");
     if (wb.rd_bank !== active_q)
       fail($sformatf("rd_bank %b differs from the active bank %b", wb.rd_bank, active_q));
-    if (cycle > busy_dc_until && (busy !== busy_exp || cw.busy !== busy_exp))
+    if (cycle > busy_dc_until && cycle > per_dc_until && (busy !== busy_exp || cw.busy !== busy_exp))
       fail($sformatf("busy %b / ctl.busy %b, expected %b", busy, cw.busy, busy_exp));
     if (cw.fail !== fail_exp || fail_out !== fail_exp)
       fail($sformatf("fail %b / ctl.fail %b, expected %b", fail_out, cw.fail, fail_exp));
     if (in_exp && wb.walker_idle) fail("walker_idle high during an experiment");
-    if (ms == MS_IDLE && !cw.run_start && !wb.walker_idle) fail("walker_idle low while idle");
+    if (ms == MS_IDLE && !cw.run_start && !wp.start && !wb.walker_idle)
+      fail("walker_idle low while idle");
     if (ms == MS_GAP && swap_req && rep > 0 && wb.active_validated && !cw.run_abort &&
         !wb.walker_idle)
       fail("walker_idle low at an experiment boundary with a swap pending");
@@ -759,12 +942,30 @@ module tb_walker #(
     rep_before_abort = rep;
     if (cw.run_abort && in_exp) rep = 0;
 
+    if (wp.run_idle !== (ms == MS_IDLE) && !(run_end_early_seen && ms == MS_GAP))
+      fail($sformatf("run_idle %b, expected %b", wp.run_idle, ms == MS_IDLE));
     case (ms)
       MS_IDLE: begin
         if (x_valid || vs.valid) fail("x_valid or a word valid while idle");
-        if (cw.run_start) begin
-          rep   = int'(cw.run_count);
-          quiet = cw.run_quiet;
+        if (cw.run_start && wp.start) fail("bench: run_start with per.start");
+        if (cw.run_abort && wp.active && !cw.run_start && !wp.start) begin
+          // ABORT while the periodic check is active and no RUN runs: the all-zero SUMMARY.
+          quiet = 1'b1;
+          periodic = 1'b1;
+          run_total = 1;
+          run_completed = 0;
+          run_non_ok = 0;
+          run_first_status = 0;
+          run_first_leaf = 0;
+          run_words = 0;
+          busy_exp = 1'b1;
+          ms = MS_SUMW;
+          sum_wait = 0;
+        end else if (cw.run_start || wp.start) begin
+          rep = int'(cw.run_start ? cw.run_count : wp.count);
+          periodic = wp.start || cw.run_periodic;
+          quiet = cw.run_start ? (cw.run_quiet || cw.run_periodic) : 1'b1;
+          run_total = rep;
           if (cw.run_abort) fail("bench: abort with run_start");
           busy_exp = 1'b1;
           run_first_exp = exp_started;
@@ -802,9 +1003,11 @@ module tb_walker #(
             fail($sformatf(
                  "step %0d: x_data %0d, expected %0d", step_index, x_data, ex_x[step_index]));
           wait_count = 1;
+          capture_candidates();
           if (ex_be_last && step_index == ex_nx - 1) begin
             // Parity fault in this node: BANK_ERROR at the end of its first cycle.
             if (x_ready != ex_be_taken) fail("bench: first-cycle x_ready against the plan");
+            x_open = x_ready;
             ev = EV_V;
             ms = MS_FIRST;
           end else step_x();
@@ -820,6 +1023,12 @@ module tb_walker #(
         wait_count++;
         if (x_valid || vs.valid) fail("x_valid or verdict valid while waiting for the response");
         if (resp_now) begin
+          trace_due[cycle+1].step = 1'b1;
+          trace_due[cycle+1].node = ex_node[step_index];
+          trace_due[cycle+1].x = ex_x[step_index];
+          trace_due[cycle+1].y = int'(drv_y_data);
+          trace_due[cycle+1].has_y = 1'b1;
+          x_open = 1'b0;
           step_index++;
           if (step_index < ex_nx) begin
             ev = EV_X;
@@ -847,9 +1056,53 @@ module tb_walker #(
       default: fail("monitor state");
     endcase
 
+    // An upset copy of the weights or the alphabet ends the experiment at the end of this cycle
+    // with BANK_ERROR at the node it is at; a symbol taken in this cycle or before is applied.
+    if (copy_end) begin
+      bit taken = x_open;
+      ex_status = int'(ST_BANK_ERROR);
+      ex_leaf = ex_node[step_index];
+      ex_steps = step_index + (taken ? 1 : 0);
+      ex_sum = ex_sum_before[step_index] + (taken ? ex_wcopy[ex_x[step_index]] : 0);
+      ex_word = make_verdict(ST_BANK_ERROR, 8'(ex_leaf), 13'(ex_sum), 6'(ex_steps));
+      ex_fast = 1'b0;
+      ex_check = 1'b0;
+      ex_be_last = 1'b0;
+      ex_cand_be = 1'b0;
+      // The target has used the plans of the steps presented so far, this one included.
+      ref_idx = st_idx + step_index + 1;
+      if (x_taken_now) be_plan[st_idx+step_index] = 1'b1;
+      else if (taken) begin
+        tg_resp_kind = 2;  // the response on its way is stray
+        tg_win_hi = cycle;
+      end
+      ev = EV_V;
+      ms = MS_FIRST;
+    end
+
     // A verdict is made at this edge: fail rises with any status but OK, bank_err strobes in
     // this cycle for BANK_ERROR; fail falls only at fail_clr without a non-OK verdict.
     made = (ms == MS_FIRST) && (ev == EV_V);
+    if (made) begin
+      if (x_open) begin  // the last step's symbol was taken, its response never came
+        trace_due[cycle+1].step = 1'b1;
+        trace_due[cycle+1].node = ex_node[step_index];
+        trace_due[cycle+1].x = ex_x[step_index];
+        trace_due[cycle+1].y = 0;
+        trace_due[cycle+1].has_y = 1'b0;
+        x_open = 1'b0;
+      end
+      trace_due[cycle+1].fin = 1'b1;
+      trace_due[cycle+1].status = ex_status;
+      trace_due[cycle+1].leaf = ex_leaf;
+      trace_due[cycle+1].sum = ex_sum;
+      trace_due[cycle+1].steps = ex_steps;
+      trace_due[cycle+1].index = run_exp_index;
+    end
+    if (ev_if.verdict_fail !== (made && ex_status != int'(ST_OK)))
+      fail($sformatf(
+           "evt.verdict_fail %b, expected %b", ev_if.verdict_fail, made && ex_status != int'(ST_OK)
+           ));
     if (wb.bank_err !== (made && ex_status == int'(ST_BANK_ERROR)))
       fail($sformatf(
            "bank_err %b, expected %b", wb.bank_err, made && ex_status == int'(ST_BANK_ERROR)));
@@ -875,6 +1128,177 @@ module tb_walker #(
       end
       fail_exp = 1'b1;
     end else if (cw.fail_clr) fail_exp = 1'b0;
+    // run_end at the edge a RUN ends, with its failed and cut flags.
+    if (run_end_early_seen && run_end_due) begin
+      run_end_due = 1'b0;  // it ended one edge earlier
+      run_end_early_seen = 1'b0;
+    end else if (wp.run_end && !run_end_due && run_end_early_ok) begin
+      run_end_due = 1'b1;
+      run_end_early_seen = 1'b1;
+    end
+    run_end_early_ok = 1'b0;
+    if (wp.run_end !== run_end_due)
+      fail($sformatf("run_end %b, expected %b", wp.run_end, run_end_due));
+    else if (run_end_due) begin
+      run_end_count++;
+      if (wp.run_failed !== (run_non_ok != 0))
+        fail($sformatf("run_failed %b, expected %b", wp.run_failed, run_non_ok != 0));
+      if (wp.run_cut !== (run_completed < run_total))
+        fail($sformatf(
+             "run_cut %b, expected %b (%0d of %0d experiments)",
+             wp.run_cut,
+             run_completed < run_total,
+             run_completed,
+             run_total
+             ));
+    end
+    run_end_due = 1'b0;
+    if (periodic_test) begin
+      // busy covers the periodic check; its edges with active are not compared.
+      if (ms == MS_IDLE) busy_exp = wp.active;
+      if (wp.active != active_seen) begin
+        per_dc_until = cycle + 2;
+        active_seen  = wp.active;
+      end
+    end
+  endfunction
+
+  // Trace port: every strobe in its cycle with its fields, nothing else.
+  function automatic void trace_cycle();
+    trace_due_t due;
+    if (trace_due.exists(cycle)) begin
+      due = trace_due[cycle];
+      trace_due.delete(cycle);
+    end else due = '{default: 0};
+    if ($isunknown({wt.exp_start, wt.step_valid, wt.exp_end})) fail("trace strobe unknown");
+    if (wt.exp_start !== due.start)
+      fail($sformatf("trace exp_start %b, expected %b", wt.exp_start, due.start));
+    if (wt.step_valid !== due.step)
+      fail($sformatf("trace step_valid %b, expected %b", wt.step_valid, due.step));
+    else if (due.step) begin
+      trace_steps_seen++;
+      if (int'(wt.step_node) != due.node || int'(wt.step_x) != due.x ||
+          int'(wt.step_y) != due.y || wt.step_has_y !== due.has_y)
+        fail($sformatf(
+             "trace step {node %0d x %0d y %0d has_y %b}, expected {node %0d x %0d y %0d has_y %b}",
+             wt.step_node,
+             wt.step_x,
+             wt.step_y,
+             wt.step_has_y,
+             due.node,
+             due.x,
+             due.y,
+             due.has_y
+             ));
+    end
+    if (wt.exp_end !== due.fin)
+      fail($sformatf("trace exp_end %b, expected %b", wt.exp_end, due.fin));
+    else if (due.fin) begin
+      trace_ends_seen++;
+      if (int'(wt.end_status) != due.status || int'(wt.end_leaf) != due.leaf ||
+          int'(wt.end_weight_sum) != due.sum || int'(wt.end_steps) != due.steps ||
+          int'(wt.end_index) != due.index)
+        fail($sformatf(
+             "trace exp_end {status %0d leaf %0d sum %0d steps %0d index %0d}, expected {%0d %0d %0d %0d %0d}",
+             wt.end_status,
+             wt.end_leaf,
+             wt.end_weight_sum,
+             wt.end_steps,
+             wt.end_index,
+             due.status,
+             due.leaf,
+             due.sum,
+             due.steps,
+             due.index
+             ));
+    end
+  endfunction
+
+  // The entry cycle of step step_index: what the bank holds now for each candidate, and the
+  // candidate ports' addresses.
+  function automatic void capture_candidates();
+    int bk = st_bank;
+    int node = ex_node[step_index];
+    cap_step = step_index;
+    cap_cycle = cycle;
+    cap_node = node;
+    cand_dep_mask = 0;
+    if (int'(wb.rd_node) != node)
+      fail($sformatf("entry cycle: main port node %0d, expected %0d", wb.rd_node, node));
+    // A node never written (entered through an upset used bit) has no stored slots to compare.
+    if (b_used[bk][node] == 0 && !b_written[bk][node]) begin
+      cap_step = -1;
+      return;
+    end
+    for (int r = 0; r < NRESP; r++) begin
+      int br = (ex_sync[step_index] != 0) ? 0 : r;
+      int value = b_value[bk][node][br];
+      cap_kind[r] = b_kind[bk][node][br];
+      cap_value[r] = value;
+      cap_par[r] = par_of((cap_kind[r] << VAL_W) | value, VAL_W + 2) ^ b_bflip[bk][node][br];
+      cap_in_range[r] = (value < NODES && value > node) ? 1 : 0;
+      if (cap_kind[r] == int'(KIND_CHILD) && cap_in_range[r] != 0) begin
+        if (int'(wb.cand_node[r]) != value)
+          fail($sformatf(
+               "entry cycle: candidate port %0d names node %0d, expected %0d",
+               r,
+               wb.cand_node[r],
+               value
+               ));
+        cap_used[r] = b_used[bk][value];
+        cap_sync[r] = b_sync[bk][value];
+        cap_sym[r] = b_sym[bk][value];
+        cap_hpar[r] = par_of((cap_used[r] << (X_W + 1)) | (cap_sync[r] << X_W) | cap_sym[r],
+                             X_W + 2) ^ b_hflip[bk][value];
+        cap_over[r] = (ex_sum_before[step_index] + ex_wcopy[ex_x[step_index]] +
+                       ex_wcopy[cap_sym[r]] > st_budget) ? 1 : 0;
+      end
+    end
+  endfunction
+
+  // Every candidate register against its capture, in every cycle after the entry cycle up to
+  // and including the response-accept cycle, unless it was deposited into (a test stimulus).
+  function automatic void candidate_cycle();
+    if (!(ms == MS_XW || ms == MS_YW) || step_index != cap_step || cycle <= cap_cycle) return;
+    for (int r = 0; r < NRESP; r++) begin
+      bit child;
+      if ((cand_dep_mask >> r) & 1) continue;
+      cand_checks++;
+      child = cap_kind[r] == int'(KIND_CHILD) && cap_in_range[r] != 0;
+      if (int'(dut.cand_kind[r]) != cap_kind[r] || int'(dut.cand_value[r]) != cap_value[r] ||
+          int'(dut.cand_br_par[r]) != cap_par[r] || int'(dut.cand_in_range[r]) != cap_in_range[r])
+        fail($sformatf(
+             "node %0d candidate %0d: {kind %0d value %0d par %0d in_range %0d}, bank held {%0d %0d %0d %0d}",
+             cap_node,
+             r,
+             dut.cand_kind[r],
+             dut.cand_value[r],
+             dut.cand_br_par[r],
+             dut.cand_in_range[r],
+             cap_kind[r],
+             cap_value[r],
+             cap_par[r],
+             cap_in_range[r]
+             ));
+      if (child && (int'(dut.cand_used[r]) != cap_used[r] || int'(dut.cand_sync[r]) != cap_sync[r] ||
+                    int'(dut.cand_sym[r]) != cap_sym[r] || int'(dut.cand_hdr_par[r]) != cap_hpar[r] ||
+                    int'(dut.cand_over[r]) != cap_over[r]))
+        fail($sformatf(
+             "node %0d candidate %0d: header {used %0d sync %0d x %0d par %0d over %0d}, expected {%0d %0d %0d %0d %0d}",
+             cap_node,
+             r,
+             dut.cand_used[r],
+             dut.cand_sync[r],
+             dut.cand_sym[r],
+             dut.cand_hdr_par[r],
+             dut.cand_over[r],
+             cap_used[r],
+             cap_sync[r],
+             cap_sym[r],
+             cap_hpar[r],
+             cap_over[r]
+             ));
+    end
   endfunction
 
   // The target: takes x when its plan says so, answers from its table, injects strays.
@@ -974,6 +1398,14 @@ module tb_walker #(
       evt_pending = 1'b0;
       ref_idx = ref_idx + 1000;
       tgt_idx = ref_idx;
+      trace_due.delete();
+      run_end_due = 1'b0;
+      run_end_early_ok = 1'b0;
+      run_end_early_seen = 1'b0;
+      x_open = 1'b0;
+      copy_end_req = 1'b0;
+      periodic = 1'b0;
+      cap_step = -1;
       target_reset();
       active_q <= 1'b0;
       swap_req <= 1'b0;
@@ -1004,10 +1436,11 @@ module tb_walker #(
   // ================================================================ trees, upsets and machines
   // An unused node's header is all-zero with good parity (reset, CLEAR).
   function automatic void unuse(input int bk, input int index);
-    b_used[bk][index]  = 0;
-    b_sym[bk][index]   = 0;
-    b_sync[bk][index]  = 0;
+    b_used[bk][index] = 0;
+    b_sym[bk][index] = 0;
+    b_sync[bk][index] = 0;
     b_hflip[bk][index] = 1'b0;
+    b_written[bk][index] = 1'b0;
   endfunction
 
   function automatic void tree_clear(input int bk);
@@ -1029,10 +1462,11 @@ module tb_walker #(
 
   // WR_NODE: used, symbol and sync; every slot NONE, value 0.
   function automatic void node(input int bk, input int index, input int sym, input int sync = 0);
-    b_used[bk][index]  = 1;
-    b_sym[bk][index]   = sym;
-    b_sync[bk][index]  = sync;
+    b_used[bk][index] = 1;
+    b_sym[bk][index] = sym;
+    b_sync[bk][index] = sync;
     b_hflip[bk][index] = 1'b0;
+    b_written[bk][index] = 1'b1;
     for (int r = 0; r < NRESP; r++) begin
       b_kind[bk][index][r]  = int'(KIND_NONE);
       b_value[bk][index][r] = 0;
@@ -1102,6 +1536,28 @@ module tb_walker #(
     apply_upset(up);
     upsets_done.push_back(up);
     upset_count++;
+  endfunction
+
+  // Upsets that landed during the current experiment, each after the entry cycle of the node
+  // at step position pos; shown: the model's bits hold it now.
+  typedef struct {
+    upset_t up;
+    int pos;
+    bit shown;
+  } mid_upset_t;
+
+  mid_upset_t mid_upsets[$];
+
+  // The bank as read in the entry cycle of the node at step position readpos (0: the start and
+  // the root's entry): an upset that landed at position pos is in it only if pos < readpos.
+  function automatic void set_view(input int readpos);
+    foreach (mid_upsets[i]) begin
+      bit want = mid_upsets[i].pos < readpos;
+      if (want != mid_upsets[i].shown) begin
+        apply_upset(mid_upsets[i].up);
+        mid_upsets[i].shown = want;
+      end
+    end
   endfunction
 
   // Flips every upset bit back and validates both banks again (the host rewrote them).
@@ -1514,15 +1970,74 @@ module tb_walker #(
     return verdicts - run_first_verdict;
   endfunction
 
-  // An upset while an experiment runs, in a node it has not entered yet (or in the weight of a
-  // later node's symbol, or in the alphabet): the path up to now is the same, so predicting the
-  // experiment again from its start gives the verdict it must now end in.
+  // An upset of a bank entry while an experiment runs, landing after the entry cycle of the node
+  // the experiment is at (step position step_index). The walker read the weights, the alphabet,
+  // this node's slots and its successors' headers before it: the experiment goes on with those
+  // copies, and only the reads of later entry cycles see the upset (doc/spec.rst, "walker",
+  // successor prefetch). Predicting the experiment again from its start gives its verdict.
   task automatic upset_midrun(input upset_kind_t kind, input int bk, input int index,
                               input int resp, input int which);
-    upset(kind, bk, index, resp, which);
-    be_from_step = step_index + 1;
+    upset_t up;
+    up = '{kind: kind, bk: bk, index: index, resp: resp, which: which};
+    apply_upset(up);
+    upsets_done.push_back(up);
+    upset_count++;
+    mid_upsets.push_back('{up: up, pos: step_index, shown: 1'b1});
     ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
-    be_from_step = 0;
+  endtask
+
+  // Deposits into the walker's own registers (single-bit upsets, a test stimulus). Call at a
+  // falling edge; the register holds the flipped bit from then on.
+  typedef enum int {
+    DC_KIND,    // candidate slot fields: a fault the accept cycle finds when it is selected
+    DC_VALUE,
+    DC_BR_PAR,
+    DC_USED,    // candidate header fields: found when the child is entered or in its CHECK
+    DC_SYNC,
+    DC_HDR_PAR
+  } cand_field_t;
+
+  int deposit_count;
+
+  task automatic deposit_cand(input int resp, input cand_field_t field, input int bit_index = 0);
+    case (field)
+      DC_KIND:   dut.cand_kind[resp][bit_index] = ~dut.cand_kind[resp][bit_index];
+      DC_VALUE:  dut.cand_value[resp][bit_index] = ~dut.cand_value[resp][bit_index];
+      DC_BR_PAR: dut.cand_br_par[resp] = ~dut.cand_br_par[resp];
+      DC_USED:   dut.cand_used[resp] = ~dut.cand_used[resp];
+      DC_SYNC:   dut.cand_sync[resp] = ~dut.cand_sync[resp];
+      default:   dut.cand_hdr_par[resp] = ~dut.cand_hdr_par[resp];
+    endcase
+    dut.u_walker_chk.cand_upset_count++;  // tells the checker this change is no load
+    deposit_count++;
+    cand_dep_mask |= 1 << resp;
+    if (field inside {DC_KIND, DC_VALUE, DC_BR_PAR}) begin
+      if (!dep_slot.exists(step_index)) dep_slot[step_index] = 0;
+      dep_slot[step_index] |= 1 << resp;
+    end else begin
+      if (!dep_hdr.exists(step_index)) dep_hdr[step_index] = 0;
+      dep_hdr[step_index] |= 1 << resp;
+      if (field == DC_USED) begin
+        if (!dep_used.exists(step_index)) dep_used[step_index] = 0;
+        dep_used[step_index] |= 1 << resp;
+      end
+    end
+    ref_idx = ref_predict(st_bank, st_budget, st_mstate, st_idx);
+  endtask
+
+  // sym >= 0: a bit of that symbol's weight copy (bit_index < 0: its parity bit); sym < 0: the
+  // alphabet copy (bit_index < 0: its parity bit). The experiment ends at the end of this cycle.
+  task automatic deposit_copy(input int sym, input int bit_index);
+    if (sym >= 0) begin
+      if (bit_index < 0) dut.wcopy_par[sym] = ~dut.wcopy_par[sym];
+      else dut.wcopy[sym][bit_index] = ~dut.wcopy[sym][bit_index];
+    end else begin
+      if (bit_index < 0) dut.ycopy_par = ~dut.ycopy_par;
+      else dut.ycopy[bit_index] = ~dut.ycopy[bit_index];
+    end
+    dut.u_walker_chk.copy_upset_count++;
+    deposit_count++;
+    copy_end_req = 1'b1;
   endtask
 
   // ================================================================ tests
@@ -2222,8 +2737,9 @@ module tb_walker #(
         UP_WEIGHT, 1, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"weight of the root's symbol, bit 0: 3 applied",
         UP_WEIGHT, 1, 0, 0, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 3, 1},
-      '{"weight of an unused symbol: no error",
-        UP_WEIGHT, 3, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_OK, 5, 2, 1},
+      // 2.0: a fault in a symbol no node uses counts too (the table is corrupt).
+      '{"weight of an unused symbol",
+        UP_WEIGHT, 3, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"alphabet parity bit",
         UP_YALPHA, 0, 0, -1, 1, '{1, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"alphabet bit 3, x not taken",
@@ -2240,8 +2756,9 @@ module tb_walker #(
         UP_HEADER, 20, 0, 1, 3, '{0, 0, 2, 0}, 3, 0, ST_BANK_ERROR, 20, 9, 4},
       '{"header of sync node 20, x not taken",
         UP_HEADER, 20, 0, 2, 3, '{0, 0, 2, 0}, 3, 1, ST_BANK_ERROR, 20, 6, 3},
-      '{"weight of x2 at node 7",
-        UP_WEIGHT, 2, 0, 1, 2, '{0, 0, 0, 0}, 2, 0, ST_BANK_ERROR, 7, 4, 3},
+      // 2.0: found in the root's first cycle, from the copy.
+      '{"weight of x2, used at node 7",
+        UP_WEIGHT, 2, 0, 1, 1, '{0, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 0, 2, 1},
       '{"a node off the path: no error",
         UP_HEADER, 4, 0, 2, 1, '{1, 0, 0, 0}, 0, 0, ST_OK, 5, 2, 1},
       '{"a slot of an unused node: no error",
@@ -2340,14 +2857,22 @@ module tb_walker #(
 
   // verilog_format: off
   midrun_case_t midrun_table[$] = '{
-      '{"header of node 7, at node 3",
-        UP_HEADER, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 6, 3},
-      '{"node 7 symbol x2 -> x3 (weight 0), x wait at node 3",
-        UP_HEADER, 7, 0, 2, 3, '{0, 0, 0, 0}, 1, 1, ST_BANK_ERROR, 7, 3, 3},
-      '{"weight of x2, at node 3",
-        UP_WEIGHT, 2, 0, 0, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 5, 3},
-      '{"alphabet parity, at the root",
-        UP_YALPHA, 0, 0, -1, 3, '{0, 0, 0, 0}, 0, 0, ST_BANK_ERROR, 3, 3, 2},
+      // 2.0: node 7's header was read into node 3's candidate, the weights and the alphabet
+      // into the copies, before the upsets: the experiment goes on with the good copies.
+      '{"header of node 7, at node 3 (after its candidate read)",
+        UP_HEADER, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3},
+      '{"node 7 symbol x2 -> x3, x wait at node 3 (after its candidate read)",
+        UP_HEADER, 7, 0, 2, 3, '{0, 0, 0, 0}, 1, 1, ST_OK, 17, 6, 3},
+      '{"weight of x2, at node 3 (after the copy)",
+        UP_WEIGHT, 2, 0, 0, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3},
+      '{"alphabet parity, at the root (after the copy)",
+        UP_YALPHA, 0, 0, -1, 3, '{0, 0, 0, 0}, 0, 0, ST_OK, 17, 6, 3},
+      '{"header of node 20, at node 3 (read at node 7's entry)",
+        UP_HEADER, 20, 0, -1, 4, '{0, 0, 2, 0}, 1, 0, ST_BANK_ERROR, 20, 9, 4},
+      '{"slot of node 7, at node 3 (read at node 7's entry)",
+        UP_SLOT, 7, 0, -1, 3, '{0, 0, 0, 0}, 1, 0, ST_BANK_ERROR, 7, 6, 3},
+      '{"slot of node 3, at node 3 (after its entry)",
+        UP_SLOT, 3, 0, 1, 3, '{0, 0, 0, 0}, 1, 0, ST_OK, 17, 6, 3},
       '{"slot of sync node 20, at node 7",
         UP_SLOT, 20, 3, 1, 4, '{0, 0, 2, 1}, 2, 0, ST_BANK_ERROR, 20, 9, 4},
       '{"header of node 4 off the path, at node 3",
@@ -2430,8 +2955,9 @@ module tb_walker #(
         1, 0, UP_WEIGHT, 1, 0, 3, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
       '{"root over budget, slot: not checked",
         1, 0, UP_SLOT, 0, 2, 0, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
-      '{"root over budget, alphabet: not checked",
-        1, 0, UP_YALPHA, 0, 0, -1, 0, '{0, 0}, ST_BUDGET, 0, 0, 0},
+      // 2.0: the copies are checked in the CHECK cycle too.
+      '{"root over budget, alphabet copy",
+        1, 0, UP_YALPHA, 0, 0, -1, 0, '{0, 0}, ST_BANK_ERROR, 0, 0, 0},
       '{"unused child",
         40, 0, -1, 0, 0, 0, 1, '{0, 0}, ST_NO_MATCH, 0, 2, 1},
       '{"unused child, header symbol bit",
@@ -2446,8 +2972,9 @@ module tb_walker #(
         5, 0, -1, 0, 0, 0, 1, '{1, 0}, ST_BUDGET, 6, 2, 1},
       '{"child over budget, header",
         5, 0, UP_HEADER, 6, 0, 1, 1, '{1, 0}, ST_BANK_ERROR, 6, 2, 1},
-      '{"child over budget, weight parity",
-        5, 0, UP_WEIGHT, 3, 0, -1, 1, '{1, 0}, ST_BANK_ERROR, 6, 2, 1},
+      // 2.0: the weight copy is checked from the root's first cycle on.
+      '{"child over budget, weight parity: found at the root",
+        5, 0, UP_WEIGHT, 3, 0, -1, 1, '{1, 0}, ST_BANK_ERROR, 0, 2, 1},
       '{"child over budget, its slot: not checked",
         5, 0, UP_SLOT, 6, 0, -1, 1, '{1, 0}, ST_BUDGET, 6, 2, 1},
       '{"child at the budget: entered",
@@ -2921,6 +3448,478 @@ module tb_walker #(
     end
   endtask
 
+  // ================================================================ 2.0 tests
+  // A tree whose root and node 1 end in the branch kind under test on slot resp, built from the
+  // parameters alone (any set): weights 1 except the symbol of node 1 (heavy), all responses
+  // legal but resp_illegal. Kinds: 0 LEAF, 1 NONE, 2 CHILD used, 3 CHILD unused, 4 CHILD to
+  // itself, 5 CHILD over budget, 6 CHILD at or above NODES (where a value can hold it).
+  localparam int KINDS = 7;
+
+  function automatic bit kind_storable(input int kind);
+    if (kind == 6) return 2 ** VAL_W > NODES;
+    return 1'b1;
+  endfunction
+
+  function automatic void tree_kind(input int bk, input int kind, input int resp, input bit sync,
+                                    input int resp_illegal);
+    int heavy = NSYM - 1;
+    tree_clear(bk);
+    for (int s = 0; s < NSYM; s++) b_weight[bk][s] = 1;
+    b_weight[bk][heavy] = WMAX;
+    b_yalpha[bk] = (2 ** NRESP - 1) & ~((resp_illegal >= 0) ? (1 << resp_illegal) : 0);
+    for (int n = 0; n < 2; n++) begin
+      node(bk, n, (n == 1) ? heavy : 0, sync);
+      for (int r = 0; r < NRESP; r++) begin
+        int br = sync ? 0 : r;
+        int next = n + 1;
+        if (sync && r != 0) continue;
+        if (br != resp) begin
+          // Other slots: a leaf, so that only slot resp decides the outcome.
+          branch(bk, n, br, KIND_LEAF, (n + r) % (2 ** LABEL_W));
+          continue;
+        end
+        case (kind)
+          0: branch(bk, n, br, KIND_LEAF, (2 ** LABEL_W - 1) - n);
+          1: branch(bk, n, br, KIND_NONE, 0);
+          2, 5: branch(bk, n, br, KIND_CHILD, (next < NODES) ? next : n);
+          3: branch(bk, n, br, KIND_CHILD, (next < NODES) ? next : n);
+          4: branch(bk, n, br, KIND_CHILD, n);
+          default: branch(bk, n, br, KIND_CHILD, NODES);
+        endcase
+      end
+    end
+    // Kind 3: node 1 unused (the root's CHILD names it). Kind 5: node 1 weighs WMAX over the
+    // budget the test sets.
+    if (kind == 3) unuse(bk, 1);
+    if (NODES > 2 && kind == 2) begin
+      node(bk, 2, 0);
+      for (int r = 0; r < NRESP; r++) branch(bk, 2, r, KIND_LEAF, 3 % (2 ** LABEL_W));
+    end
+  endfunction
+
+  // Every branch kind with the response in the first possible cycle (x taken in the entry
+  // cycle, response in the next), at a plain and a sync node, for every response value, and an
+  // illegal response; the monitor checks every verdict, its cycle (2L+3, 2L+4 with CHECK), the
+  // candidate registers and the trace.
+  task automatic t_first_cycle();
+    peers_ready();
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (!kind_storable(kind)) begin
+        $display("first_cycle: kind %0d cannot be stored (2^VAL_W = %0d, NODES = %0d)", kind,
+                 2 ** VAL_W, NODES);
+        continue;
+      end
+      for (int sync = 0; sync < 2; sync++)
+      for (int resp = 0; resp < NRESP; resp++) begin
+        int bk = int'(active_q);
+        if (sync && resp != 0) continue;
+        tree_kind(bk, kind, resp, sync, -1);
+        cw.budget = SUM_W'((kind == 5) ? 2 : BUDGET_MAX);
+        responses('{resp, resp, resp});
+        run(1);
+        // The same with the response outside the alphabet: ILLEGAL_Y whatever the slot holds.
+        tree_kind(bk, kind, resp, sync, resp);
+        responses('{resp, resp, resp});
+        run(1);
+      end
+    end
+    void'(check(fast_count > 0 && cand_checks > 0, "always-ready experiments checked"));
+  endtask
+
+  // Upsets of a bank entry after the entry cycle read it, landing in the response-accept cycle
+  // (x taken in the entry cycle, response the next cycle): the candidate, the copies and the
+  // walker's header keep the good values and the experiment ends as without the upset; the
+  // next experiment finds the fault.
+  task automatic at_accept_cycle(input int step);
+    while (!(ms == MS_YW && step_index == step)) tick();
+  endtask
+
+  typedef struct {
+    string what;
+    upset_kind_t kind;
+    int index;  // node, or symbol for a weight
+    int resp;
+    int which;
+  } src_upset_t;
+
+  task automatic t_cand_source();
+    src_upset_t rows[$];
+    int heavy = NSYM - 1;
+    rows = '{
+        '{"root slot 0 value bit", UP_SLOT, 0, 0, 0},
+        '{"root slot 0 parity", UP_SLOT, 0, 0, -1},
+        '{"node 1 header used bit", UP_HEADER, 1, 0, 0},
+        '{"node 1 header sync bit", UP_HEADER, 1, 0, 1},
+        '{"node 1 header parity", UP_HEADER, 1, 0, -1},
+        '{"weight of node 1's symbol", UP_WEIGHT, heavy, 0, 0},
+        '{"weight parity of symbol 0", UP_WEIGHT, 0, 0, -1},
+        '{"alphabet bit 0", UP_YALPHA, 0, 0, 0},
+        '{"alphabet parity", UP_YALPHA, 0, 0, -1}
+    };
+    peers_ready();
+    foreach (rows[i]) begin
+      for (int y_sel = 0; y_sel < NRESP && y_sel < 2; y_sel++) begin
+        int bk = int'(active_q);
+        // Root: slot 0 CHILD node 1 (used), slot 1 a leaf; node 1: every slot a leaf.
+        tree_kind(bk, 2, 0, 1'b0, -1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        responses('{y_sel, 0, 0});
+        start_run(1);
+        at_accept_cycle(0);
+        $display("cand_source: %s, response %0d", rows[i].what, y_sel);
+        upset_midrun(rows[i].kind, bk, rows[i].index, rows[i].resp, rows[i].which);
+        wait_idle();
+        void'(check(
+            held_verdict[29:27] != ST_BANK_ERROR || rows[i].kind == UP_SLOT && rows[i].index == 1,
+            {
+              rows[i].what, ": the experiment used the good copy"
+            }
+        ));
+        // The next experiment reads the upset entry: BANK_ERROR if it uses it.
+        responses('{y_sel, 0, 0});
+        run(1);
+        undo_upsets();
+      end
+    end
+  endtask
+
+  // Deposits into the candidate registers, in the response-accept cycle or earlier in the wait:
+  // a selected candidate whose slot fields were hit ends in BANK_ERROR at the current node in
+  // the accept cycle; one whose header fields were hit, when its child is entered or decided
+  // on; a candidate that is not selected has no effect. Two candidates read the same entry: an
+  // upset of that entry after the read reaches neither, a deposit into one leaves the other.
+  task automatic t_cand_deposit();
+    cand_field_t fields[$];
+    fields = '{DC_KIND, DC_VALUE, DC_BR_PAR, DC_USED, DC_SYNC, DC_HDR_PAR};
+    peers_ready();
+    foreach (fields[f])
+      for (int kind = 0; kind < 6; kind++)
+        for (int pick_other = 0; pick_other < 2; pick_other++) begin
+          int bk = int'(active_q);
+          int y_dep = 0;
+          int y_resp = (pick_other != 0 && NRESP > 1) ? 1 : 0;
+          int bit_index = 0;
+          if (fields[f] == DC_VALUE) bit_index = $urandom_range(0, VAL_W - 1);
+          if (fields[f] == DC_KIND) bit_index = $urandom_range(0, 1);
+          tree_kind(bk, kind, 0, 1'b0, -1);
+          cw.budget = SUM_W'((kind == 5) ? 2 : BUDGET_MAX);
+          responses('{y_resp, 0, 0});
+          start_run(1);
+          at_accept_cycle(0);
+          $display("cand_deposit: field %s, slot kind %0d, candidate %0d, response %0d",
+                   fields[f].name(), kind, y_dep, y_resp);
+          deposit_cand(y_dep, fields[f], bit_index);
+          wait_idle();
+          b_valid[0] = 1'b1;  // the host rewrote and validated the bank
+          b_valid[1] = 1'b1;
+        end
+    // Two candidates naming one node (root slots 0 and 1 -> node 1).
+    if (NRESP > 1) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        int bk = int'(active_q);
+        tree_kind(bk, 2, 0, 1'b0, -1);
+        branch(bk, 0, 1, KIND_CHILD, 1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        responses('{variant % 2, 1, 0});  // node 1: response 1 selects a leaf
+        start_run(1);
+        at_accept_cycle(0);
+        if (variant < 2) upset_midrun(UP_HEADER, bk, 1, 0, -1);
+        else deposit_cand(0, DC_HDR_PAR);
+        wait_idle();
+        void'(check(
+            held_verdict[29:27] == ((variant == 2) ? ST_BANK_ERROR : ST_OK),
+            $sformatf(
+                "two candidates of one entry, variant %0d", variant)
+        ));
+        undo_upsets();
+        b_valid[0] = 1'b1;
+        b_valid[1] = 1'b1;
+      end
+    end
+    // A deposit earlier in a long wait (x stalled, slow response), where the timeout allows it.
+    if (TIMEOUT_CYC >= 8) begin
+      int bk = int'(active_q);
+      tree_kind(bk, 0, 0, 1'b0, -1);
+      plan_at(0, .sx(2), .lat(4), .yforce(0));
+      start_run(1);
+      while (!(ms == MS_XW && step_index == 0)) tick();
+      tick(1);
+      deposit_cand(0, DC_BR_PAR);
+      wait_idle();
+      void'(check(held_verdict[29:27] == ST_BANK_ERROR, "deposit during the x wait"));
+      b_valid[0] = 1'b1;
+      b_valid[1] = 1'b1;
+    end
+    void'(check(deposit_count > 0, "deposits made"));
+  endtask
+
+  // Deposits into the latched weight and alphabet copies: BANK_ERROR at the node the experiment
+  // is at, at the end of the cycle of the deposit, with the symbol counted when it was taken.
+  task automatic t_copy_deposit();
+    peers_ready();
+    for (int item = -1; item < NSYM; item++)
+      for (int where = 0; where < 4; where++) begin
+        int bk = int'(active_q);
+        int bit_index = (where % 2 == 0) ? -1 : 0;
+        tree_kind(bk, 2, 0, 1'b0, -1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        case (where)
+          0: begin  // the root's entry cycle, x taken in it
+            responses('{0, 0});
+            start_run(1);
+            while (!(ms == MS_FIRST && ev == EV_X)) tick();
+          end
+          1: begin  // the root's x wait, x not taken
+            if (TIMEOUT_CYC < 4) continue;
+            plan_at(0, .sx(3), .yforce(0));
+            start_run(1);
+            while (!(ms == MS_XW)) tick();
+          end
+          2: begin  // waiting for the root's response, none in this cycle
+            if (TIMEOUT_CYC < 4) continue;
+            plan_at(0, .lat(3), .yforce(0));
+            start_run(1);
+            while (!(ms == MS_YW)) tick();
+          end
+          default: begin  // node 1's entry cycle
+            responses('{0, 0});
+            start_run(1);
+            while (!(ms == MS_FIRST && ev == EV_X && step_index == 1)) tick();
+          end
+        endcase
+        $display("copy_deposit: %s copy, %s bit, at %0d", (item < 0) ? "alphabet" : "weight",
+                 (bit_index < 0) ? "parity" : "data", where);
+        // A data bit of the current symbol's weight would change the sum applied: parity only.
+        if (item >= 0 && item == ex_x[step_index]) bit_index = -1;
+        deposit_copy(item, bit_index);
+        wait_idle();
+        void'(check(held_verdict[29:27] == ST_BANK_ERROR, "copy upset: BANK_ERROR"));
+        void'(check(b_valid[bk] == 1'b0, "copy upset: the bank's flag cleared"));
+        b_valid[bk] = 1'b1;
+      end
+  endtask
+
+  // Every ending, each with the exact cycle of its verdict (checked by the monitor), always-ready
+  // peers and a slow res side, and the 1.0 cycle figures: 2L+3 for an entered node, 2L+4 with
+  // CHECK, a repeat gap of 2, and 3 with a swap pending at the boundary.
+  task automatic t_endings();
+    for (int slow = 0; slow < 2; slow++) begin
+      int bk;
+      peers_ready();
+      if (slow) begin
+        vready_mode = 0;
+        p_vready = 30;
+      end
+      bk = int'(active_q);
+      // OK, NO_MATCH by NONE, by a CHILD out of range, by an unused child (CHECK), ILLEGAL_Y.
+      for (int kind = 0; kind < 5; kind++) begin
+        tree_kind(bk, kind, 0, 1'b0, -1);
+        cw.budget = SUM_W'(BUDGET_MAX);
+        responses('{0, 0, 0});
+        run(1);
+      end
+      tree_kind(bk, 0, 0, 1'b0, 0);
+      responses('{0});
+      run(1);
+      // TIMEOUT waiting for x and for y.
+      tree_kind(bk, 0, 0, 1'b0, -1);
+      plan_at(0, .sx(TIMEOUT_CYC + 1));
+      run(1);
+      plan_at(0, .mute(1));
+      run(1);
+      // BUDGET at the root and at a child.
+      cw.budget = SUM_W'(0);
+      run(1);
+      tree_kind(bk, 5, 0, 1'b0, -1);
+      cw.budget = SUM_W'(2);
+      responses('{0});
+      run(1);
+      cw.budget = SUM_W'(BUDGET_MAX);
+      // BANK_ERROR in the entry cycle (x taken and not), in CHECK, from a copy, from a candidate.
+      tree_kind(bk, 2, 0, 1'b0, -1);
+      upset(UP_SLOT, bk, 0, 0, -1);
+      responses('{0});
+      run(1);
+      undo_upsets();
+      if (TIMEOUT_CYC >= 3) begin
+        upset(UP_HEADER, bk, 0, 0, -1);
+        plan_at(0, .sx(1), .yforce(0));
+        run(1);
+        undo_upsets();
+      end
+      tree_kind(bk, 3, 0, 1'b0, -1);
+      upset(UP_HEADER, bk, 1, 0, 1);
+      responses('{0});
+      run(1);
+      undo_upsets();
+      tree_kind(bk, 2, 0, 1'b0, -1);
+      responses('{0, 0});
+      start_run(1);
+      while (!(ms == MS_FIRST && ev == EV_X)) tick();
+      deposit_copy(-1, -1);
+      wait_idle();
+      b_valid[bk] = 1'b1;
+      responses('{0, 0});
+      start_run(1);
+      at_accept_cycle(0);
+      deposit_cand(0, DC_BR_PAR);
+      wait_idle();
+      b_valid[bk] = 1'b1;
+    end
+    // Repeat gap with a swap pending at the boundary: 3 cycles (a RUN of 2 or more).
+    if (2 ** RUN_W - 1 < 3) begin
+      $display("endings: RUN_W = %0d, no RUN of 3 for the repeat gaps", RUN_W);
+      return;
+    end
+    peers_ready();
+    tree_kind(int'(active_q), 0, 0, 1'b0, -1);
+    tree_kind(1 - int'(active_q), 0, 0, 1'b0, -1);
+    gap_cycles.delete();
+    for (int i = 0; i < 4; i++) plan_at(i, .yforce(0));
+    start_run(2);
+    while (!(ms == MS_FIRST && ev == EV_V)) tick();
+    request_swap();
+    wait_idle();
+    void'(check(
+        gap_cycles.size() == 1 && gap_cycles[0] == 3,
+        $sformatf(
+            "repeat gap with a swap pending: %0d cycles, expected 3",
+            (gap_cycles.size() > 0) ? gap_cycles[0] : -1)
+    ));
+    gap_cycles.delete();
+    run(3);
+    foreach (gap_cycles[i]) void'(check(gap_cycles[i] == 2, "repeat gap of 2 cycles"));
+  endtask
+
+  // Back-pressure on the verdict stream: verdicts and SUMMARY words held for many cycles, loud
+  // and quiet RUNs; the next repeat starts only after the word is taken.
+  task automatic t_backpressure();
+    machine_random();
+    for (int i = 0; i < 30; i++) begin
+      tree_random(int'(active_q));
+      peers_random(.stray(10), .vready(5 + 10 * (i % 3)));
+      cw.budget = SUM_W'(BUDGET_MAX);
+      run($urandom_range(1, (2 ** RUN_W - 1 < 4) ? 2 ** RUN_W - 1 : 4), -1, 1'(i % 2));
+    end
+    vready_mode = 1;
+    peers_ready();
+    tree_kind(int'(active_q), 1, 0, 1'b0, -1);
+    responses('{0});
+    start_run(1);
+    tick(60);
+    vready_mode = 2;
+    wait_idle();
+    void'(check(held_verdict[29:27] == ST_NO_MATCH, "verdict held under back-pressure"));
+  endtask
+
+  // The bench as period_tmr: arm (RUN with the periodic bit), active from the next cycle,
+  // period starts while run_idle, the check's end by active falling, ABORT between periods.
+  task automatic per_arm(input int count);
+    wait_idle();
+    cw.run_start = 1'b1;
+    cw.run_periodic = 1'b1;
+    cw.run_count = RUN_W'(count);
+    cw.run_quiet = 1'b0;
+    tick();
+    cw.run_start = 1'b0;
+    cw.run_periodic = 1'b0;
+    wp.active = 1'b1;
+    wp.count = RUN_W'(count);
+  endtask
+
+  task automatic per_start_run();
+    int waited = 0;
+    while (!(ms == MS_IDLE && wp.run_idle)) begin
+      tick();
+      waited++;
+      if (waited > 100000) fatal_error("period start: walker never run_idle");
+    end
+    wp.start = 1'b1;
+    tick();
+    wp.start = 1'b0;
+  endtask
+
+  task automatic per_wait_run_end();
+    int ends = run_end_count;
+    while (run_end_count == ends) tick();
+  endtask
+
+  task automatic t_periodic();
+    int words_before;
+    int count = (2 ** RUN_W - 1 < 3) ? 2 ** RUN_W - 1 : 3;
+    periodic_test = 1'b1;
+    peers_ready();
+    // Response 0 ends OK, response NRESP-1 selects NONE (NO_MATCH).
+    tree_kind(int'(active_q), 1, NRESP - 1, 1'b0, -1);
+    cw.budget = SUM_W'(BUDGET_MAX);
+    // Period 1 (the arm) and 2, all OK, not the last: no word at all.
+    for (int i = 0; i < 2 * count; i++) plan_at(i, .yforce(0));
+    words_before = verdicts;
+    per_arm(count);
+    per_wait_run_end();
+    per_start_run();
+    per_wait_run_end();
+    void'(check(summaries == 0, "periodic all-OK RUNs send no word"));
+    void'(check(busy && cw.busy, "busy while the periodic check is active"));
+    // Period 3: the first experiment fails (NONE): its verdict and a SUMMARY.
+    plan_at(0, .yforce(NRESP - 1));
+    for (int i = 1; i < count; i++) plan_at(i, .yforce(0));
+    per_start_run();
+    per_wait_run_end();
+    void'(check(summaries == 1, "a failing period sends its SUMMARY"));
+    // Period 4: all OK, the check ends during it (active falls): the last RUN sends a SUMMARY.
+    for (int i = 0; i < count; i++) plan_at(i, .lat(3), .yforce(0));
+    per_start_run();
+    tick(2);
+    wp.active = 1'b0;
+    per_wait_run_end();
+    void'(check(summaries == 2, "the last periodic RUN sends its SUMMARY"));
+    wait_idle();
+    tick(4);
+    void'(check(!busy, "busy falls after the check's last word"));
+    // ABORT between periods: the all-zero SUMMARY, taken at once, and with back-pressure.
+    for (int slow = 0; slow < 2; slow++) begin
+      for (int i = 0; i < count; i++) plan_at(i, .yforce(0));
+      per_arm(count);
+      per_wait_run_end();
+      tick(3);
+      if (slow) vready_mode = 1;
+      cw.run_abort = 1'b1;
+      tick();
+      cw.run_abort = 1'b0;
+      wp.active = 1'b0;
+      tick(5);
+      vready_mode = 2;
+      wait_idle();
+      void'(check(held_summary == make_summary(0, 0, 0, 0), "all-zero SUMMARY on ABORT"));
+    end
+    // ABORT during a periodic RUN of several experiments: it ends after the running one, cut.
+    if (count > 1) begin
+      for (int i = 0; i < count; i++) plan_at(i, .lat(3), .yforce(0));
+      per_arm(count);
+      tick(2);
+      cw.run_abort = 1'b1;
+      wp.active = 1'b0;
+      tick();
+      cw.run_abort = 1'b0;
+      wait_idle();
+      void'(check(held_summary == make_summary(1, 0, 0, 0), "ABORT in a periodic RUN: SUMMARY"));
+    end
+    // The bank loses its validation during a periodic RUN: cancelled, SUMMARY, run_cut.
+    if (count > 1) begin
+      for (int i = 0; i < count; i++) plan_at(i, .lat(3), .yforce(0));
+      per_arm(count);
+      tick(2);
+      b_valid[int'(active_q)] = 1'b0;
+      per_wait_run_end();
+      wp.active = 1'b0;
+      b_valid[int'(active_q)] = 1'b1;
+      wait_idle();
+    end
+    periodic_test = 1'b0;
+    void'(check(run_end_count > 0, "run_end seen"));
+  endtask
+
   // ================================================================ main
   initial begin
     string name;
@@ -2942,6 +3941,15 @@ module tb_walker #(
     swap_req = 1'b0;
     active_q = 1'b0;
     vs.ready = 1'b0;
+    wp.active = 1'b0;
+    wp.start = 1'b0;
+    wp.count = '0;
+    cw.run_periodic = 1'b0;
+    periodic_test = 1'b0;
+    active_seen = 1'b0;
+    per_dc_until = -1;
+    cap_step = -1;
+    copy_end_req = 1'b0;
     plan_random = 1'b0;
     dir_jitter = 1'b0;
     p_stray = 0;
@@ -2986,6 +3994,13 @@ module tb_walker #(
       "upset_midrun": t_upset_midrun();
       "random_upsets": t_random_upsets(runs);
       "random": t_random(runs, timeout_pm, quiet_pct);
+      "first_cycle": t_first_cycle();
+      "cand_source": t_cand_source();
+      "cand_deposit": t_cand_deposit();
+      "copy_deposit": t_copy_deposit();
+      "endings": t_endings();
+      "backpressure": t_backpressure();
+      "periodic": t_periodic();
       default: fatal_error($sformatf("unknown test %s", name));
     endcase
     wait_idle();
@@ -3003,6 +4018,8 @@ module tb_walker #(
         stray_by_kind[5], stray_by_kind[6], stray_by_kind[7]);
     $display("  upsets %0d, BANK_ERROR %0d, fail rises %0d, SUMMARY at most %0d cycles late",
              upset_count, bank_err_count, fail_rise_count, worst_sum_wait);
+    $display("  candidate checks %0d, deposits %0d, trace steps %0d, trace ends %0d, run_end %0d",
+             cand_checks, deposit_count, trace_steps_seen, trace_ends_seen, run_end_count);
     if (fast_count > 0)
       $display(
           "  always-ready experiments %0d: verdict at start + 2L + %0d / %0d (CHECK) at worst",
