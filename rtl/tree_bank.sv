@@ -165,13 +165,17 @@ module tree_bank
   // Plain multiplexers on the flop arrays, returning the stored bits and parity bits as they are:
   // the readers check parity. The walker reads the bank it latched at experiment start, the
   // validator the bank it names (the bank under check, or the bank of a READ).
-  assign walk.rd_used = node_used[walk.rd_bank][walk.rd_node];
-  assign walk.rd_sync = node_sync[walk.rd_bank][walk.rd_node];
-  assign walk.rd_sym = node_sym[walk.rd_bank][walk.rd_node];
-  assign walk.rd_hdr_par = node_hdr_par[walk.rd_bank][walk.rd_node];
-  // The walker checks these branch slots in the same cycle (its entry cycle), so the node is
-  // selected within each bank first and the bank last: the bank select then drives one 2:1
-  // multiplexer per bit instead of every leaf of the node tree.
+  // The walker's ports select the node within each bank first and the bank last: the bank
+  // select then drives one 2:1 multiplexer per bit returned instead of every leaf of the node
+  // trees, which keeps it off the walker's start and entry cycle paths.
+  assign walk.rd_used = walk.rd_bank ? node_used[BANK_B][walk.rd_node] :
+      node_used[BANK_A][walk.rd_node];
+  assign walk.rd_sync = walk.rd_bank ? node_sync[BANK_B][walk.rd_node] :
+      node_sync[BANK_A][walk.rd_node];
+  assign walk.rd_sym = walk.rd_bank ? node_sym[BANK_B][walk.rd_node] :
+      node_sym[BANK_A][walk.rd_node];
+  assign walk.rd_hdr_par = walk.rd_bank ? node_hdr_par[BANK_B][walk.rd_node] :
+      node_hdr_par[BANK_A][walk.rd_node];
   assign walk.rd_kind = walk.rd_bank ? branch_kind[BANK_B][walk.rd_node] :
       branch_kind[BANK_A][walk.rd_node];
   assign walk.rd_value = walk.rd_bank ? branch_value[BANK_B][walk.rd_node] :
@@ -188,20 +192,40 @@ module tree_bank
   // beyond the table (a CHILD value the walker's own range check rejects); such a port returns
   // an all-zero header rather than an out-of-range select.
   for (genvar resp = 0; resp < NRESP; resp++) begin : g_cand_port
+    logic cand_used_a;
+    logic cand_used_b;
+    logic cand_sync_a;
+    logic cand_sync_b;
+    logic [X_W-1:0] cand_sym_a;
+    logic [X_W-1:0] cand_sym_b;
+    logic cand_par_a;
+    logic cand_par_b;
     if (NODES == 2 ** NODE_W) begin : g_full_table
-      assign walk.cand_used[resp] = node_used[walk.rd_bank][walk.cand_node[resp]];
-      assign walk.cand_sync[resp] = node_sync[walk.rd_bank][walk.cand_node[resp]];
-      assign walk.cand_sym[resp] = node_sym[walk.rd_bank][walk.cand_node[resp]];
-      assign walk.cand_hdr_par[resp] = node_hdr_par[walk.rd_bank][walk.cand_node[resp]];
+      assign cand_used_a = node_used[BANK_A][walk.cand_node[resp]];
+      assign cand_used_b = node_used[BANK_B][walk.cand_node[resp]];
+      assign cand_sync_a = node_sync[BANK_A][walk.cand_node[resp]];
+      assign cand_sync_b = node_sync[BANK_B][walk.cand_node[resp]];
+      assign cand_sym_a  = node_sym[BANK_A][walk.cand_node[resp]];
+      assign cand_sym_b  = node_sym[BANK_B][walk.cand_node[resp]];
+      assign cand_par_a  = node_hdr_par[BANK_A][walk.cand_node[resp]];
+      assign cand_par_b  = node_hdr_par[BANK_B][walk.cand_node[resp]];
     end else begin : g_part_table
       localparam logic [NODE_W-1:0] LAST_NODE = NODE_W'(NODES - 1);
       logic in_table;
       assign in_table = (walk.cand_node[resp] <= LAST_NODE);
-      assign walk.cand_used[resp] = in_table && node_used[walk.rd_bank][walk.cand_node[resp]];
-      assign walk.cand_sync[resp] = in_table && node_sync[walk.rd_bank][walk.cand_node[resp]];
-      assign walk.cand_sym[resp] = in_table ? node_sym[walk.rd_bank][walk.cand_node[resp]] : '0;
-      assign walk.cand_hdr_par[resp] = in_table && node_hdr_par[walk.rd_bank][walk.cand_node[resp]];
+      assign cand_used_a = in_table && node_used[BANK_A][walk.cand_node[resp]];
+      assign cand_used_b = in_table && node_used[BANK_B][walk.cand_node[resp]];
+      assign cand_sync_a = in_table && node_sync[BANK_A][walk.cand_node[resp]];
+      assign cand_sync_b = in_table && node_sync[BANK_B][walk.cand_node[resp]];
+      assign cand_sym_a = in_table ? node_sym[BANK_A][walk.cand_node[resp]] : '0;
+      assign cand_sym_b = in_table ? node_sym[BANK_B][walk.cand_node[resp]] : '0;
+      assign cand_par_a = in_table && node_hdr_par[BANK_A][walk.cand_node[resp]];
+      assign cand_par_b = in_table && node_hdr_par[BANK_B][walk.cand_node[resp]];
     end
+    assign walk.cand_used[resp] = walk.rd_bank ? cand_used_b : cand_used_a;
+    assign walk.cand_sync[resp] = walk.rd_bank ? cand_sync_b : cand_sync_a;
+    assign walk.cand_sym[resp] = walk.rd_bank ? cand_sym_b : cand_sym_a;
+    assign walk.cand_hdr_par[resp] = walk.rd_bank ? cand_par_b : cand_par_a;
   end
 
   assign val.rd_used = node_used[val.rd_bank][val.rd_node];

@@ -236,6 +236,7 @@ module walker
   logic [W_W-1:0] x_weight;
   logic [SUM_W-1:0] headroom_after_x;
   logic [NSYM-1:0] sym_over;
+  logic [NSYM-1:0] root_sym_over;
   logic root_over_budget;
 
   assign x_taken = x_valid_q && x_ready;
@@ -260,8 +261,15 @@ module walker
   end
 
   // The root's check in the start cycle reads the bank directly: the copies are latched from
-  // the same read at that edge, and checked from the experiment's first cycle on.
-  assign root_over_budget = SUM_W'(bank.rd_weight[bank.rd_sym]) > ctl.budget;
+  // the same read at that edge, and checked from the experiment's first cycle on. As for the
+  // children, every symbol is compared beside the read of node 0's header, and the root's
+  // symbol only selects the answer.
+  always_comb begin
+    for (int sym = 0; sym < NSYM; sym++) begin
+      root_sym_over[sym] = SUM_W'(bank.rd_weight[sym]) > ctl.budget;
+    end
+  end
+  assign root_over_budget = root_sym_over[bank.rd_sym];
 
   // ---------------------------------------------------------------- main read port
   // Node 0 of the active pointer in IDLE (the experiment latches that pointer in its start
@@ -491,17 +499,16 @@ module walker
           hdr_sync_next = bank.rd_sync;
           hdr_sym_next = bank.rd_sym;
           hdr_par_next = bank.rd_hdr_par;
+          // The symbol, the timer and the decided status are loaded whatever the root's checks
+          // say (CHECK reads only the status), so only x_valid and the state wait for them.
+          x_data_next = bank.rd_sym;
+          timer_next = TIMER_FIRST;
+          end_status_next = bank.rd_used ? ST_BUDGET : ST_NO_MATCH;
           // A validated bank always has its root; an unused one ends in NO_MATCH after CHECK.
-          if (!bank.rd_used) begin
-            end_status_next = ST_NO_MATCH;
-            state_next = S_CHECK;
-          end else if (root_over_budget) begin
-            end_status_next = ST_BUDGET;
+          if (!bank.rd_used || root_over_budget) begin
             state_next = S_CHECK;
           end else begin
-            x_data_next  = bank.rd_sym;
             x_valid_next = 1'b1;
-            timer_next   = TIMER_FIRST;
             state_next   = S_WAIT_X;
           end
         end else if ((run_stops && want_summary) || zero_summary) begin
@@ -604,7 +611,8 @@ module walker
   always_comb begin
     repeats_next = repeats_avail;
     if (start) begin
-      repeats_next = repeats_avail - RUN_W'(1);
+      // Both decrements are formed before period_tmr's start selects one.
+      repeats_next = run_begin ? (begin_count - RUN_W'(1)) : (repeats_cont - RUN_W'(1));
     end else if (run_stops) begin
       repeats_next = '0;
     end
@@ -625,7 +633,7 @@ module walker
       run_cut_next = 1'b1;
     end
     if (start) begin
-      exp_index_next = (run_begin ? '0 : exp_index) + RUN_W'(1);
+      exp_index_next = run_begin ? RUN_W'(1) : (exp_index + RUN_W'(1));
     end
   end
 
