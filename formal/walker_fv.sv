@@ -42,6 +42,7 @@ module walker_fv #(
     input logic per_active,
     input logic per_start,
     input logic [RUN_W-1:0] per_count,
+    input logic per_ends,
     input logic active_bank,
     input logic active_validated,
     input logic swap_pending,
@@ -129,6 +130,7 @@ module walker_fv #(
   assign per.active = per_active;
   assign per.start = per_start;
   assign per.count = per_count;
+  assign per.ends = per_ends;
   assign bank.active_bank = active_bank;
   assign bank.active_validated = active_validated;
   assign bank.swap_pending = swap_pending;
@@ -162,6 +164,10 @@ module walker_fv #(
     end
     if (per_active) begin
       assume (per_armed_q && !abort_q);
+    end
+    // period_tmr ends a check only at the end of a RUN while the check is active.
+    if (per_ends) begin
+      assume (per.run_end && per_active);
     end
   end
 endmodule

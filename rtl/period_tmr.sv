@@ -107,6 +107,7 @@ module period_tmr
   assign walk.active = active_q;
   assign walk.start = start;
   assign walk.count = count_q;
+  assign walk.ends = active_q && check_ends;
 
   assign ctl.active = active_q;
   assign ctl.pending = pending_q;

@@ -11,6 +11,9 @@ interface walk_per_if #(
   logic run_end;  // one-cycle strobe at the edge a RUN ends (also the all-zero SUMMARY)
   logic run_failed;  // with run_end: a verdict of the RUN was not OK
   logic run_cut;  // with run_end: ended before all its experiments (ABORT, cancelled, empty)
+  // With run_end: the periodic check ends at this edge (its RUN was cut short, or failed with the
+  // stop flag set), so busy can fall with the RUN's last word as it does for any RUN.
+  logic ends;
 
   modport per(
       output active,
@@ -19,7 +22,8 @@ interface walk_per_if #(
       input run_idle,
       input run_end,
       input run_failed,
-      input run_cut
+      input run_cut,
+      output ends
   );
 
   modport walker(
@@ -29,6 +33,7 @@ interface walk_per_if #(
       output run_idle,
       output run_end,
       output run_failed,
-      output run_cut
+      output run_cut,
+      input ends
   );
 endinterface

@@ -648,7 +648,7 @@ module walker
 
   // busy covers the whole RUN, including the IDLE cycles between its experiments, up to the
   // RUN's last word taken, and every cycle the periodic check is active.
-  assign busy_next = run_active_next || per.active;
+  assign busy_next = run_active_next || (per.active && !per.ends);
 
   // Set at the edge a non-OK verdict is made, shown or not; a clear at the same edge loses.
   assign fail_next = (fail_q && !ctl.fail_clr) || (verdict_made && (verdict_status != ST_OK));

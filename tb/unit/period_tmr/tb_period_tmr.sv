@@ -279,6 +279,7 @@ module tb_period_tmr #(
       ));
       void'(check_eq(ctl_if.active, m_active, "ctl.active"));
       void'(check_eq(walk_if.active, m_active, "walk.active"));
+      void'(check_eq(walk_if.ends, end_check && m_active, "walk.ends"));
       void'(check_eq(ctl_if.pending, m_pending, "pending"));
       void'(check_eq(ctl_if.period_q, m_period, "period_q"));
       void'(check_eq(ctl_if.periods_done, m_done, "periods_done"));

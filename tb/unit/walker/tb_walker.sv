@@ -63,6 +63,9 @@ module tb_walker #(
   word_stream_if vs ();
 
   walk_per_if #(.RUN_W(RUN_W)) wp ();
+  // The bench's period_tmr ends a check only by dropping active itself, never at a RUN's end, so
+  // it never raises ends; busy's fall when a check ends with its last RUN is checked at the top.
+  assign wp.ends = 1'b0;
 
   walk_trace_if #(
       .X_W(X_W),
