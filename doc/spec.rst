@@ -1032,10 +1032,12 @@ would have been offered in. ``run_end`` never depends on ``start`` in the
 same cycle (``start`` depends on ``run_idle``), so the two units form no
 loop. ``busy`` is high while a RUN is in progress or the periodic check is
 active, and until the check's last word is taken. It is registered: high
-in cycle c+1 if a RUN is in progress after the edge ending cycle c or
-``active`` is high in cycle c. When a check ends at the end of its last RUN
-(``run_cut``, or a failed RUN with stop on fail) ``active`` falls at the
-edge that RUN ends and ``busy`` one cycle later.
+in cycle c+1 if a RUN is in progress after the edge ending cycle c, or
+``active`` is high in cycle c and period_tmr does not raise ``ends``: its
+strobe at a ``run_end`` after which the check is over (``run_cut``, or a
+failed RUN with stop on fail; ``active`` falls at that edge). So ``busy``
+falls in the cycle after the check's last word is taken, whichever way the
+check ends, as after any RUN.
 
 Trace port. The walker reports to trace_buf (``walk_trace_if``), from
 registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
