@@ -144,8 +144,11 @@ module tb_twig_seq #(
           UP_W_YCOPY: dut.u_walker.ycopy[bit_index] = ~dut.u_walker.ycopy[bit_index];
           default: dut.u_tree_bank.yalpha_par[bank] = ~dut.u_tree_bank.yalpha_par[bank];
         endcase
-        // The bank checker excuses a storage change in a cycle that counts an upset.
+        // The bank checker excuses a storage change in a cycle that counts an upset; the walker
+        // checker likewise a change of a candidate or a copy that is no load.
         if (upset.array < UP_W_CAND_VALUE) dut.u_tree_bank.u_tree_bank_chk.upset_count++;
+        else if (upset.array == UP_W_CAND_VALUE) dut.u_walker.u_walker_chk.cand_upset_count++;
+        else dut.u_walker.u_walker_chk.copy_upset_count++;
         $display("[cycle %0d] upset: %s bank %0d index %0d slot %0d bit %0d flipped", cycle + 1,
                  upset_name(upset.array), bank, node, slot, bit_index);
       end
