@@ -788,9 +788,9 @@ checks the parity of the symbol weights and the output alphabet
 Then node 0 must be used (NO_ROOT) and h(0) must not exceed the budget
 (OVER_BUDGET). The first fault found, in the order of the pass, ends the
 pass. ``done`` follows within NODES+4 cycles of ``start`` (NODES+2 in 1.0).
-Since 2.0 the pass has five stages: fetch, look-up (the checks, the
-stored h of each child and the heaviest of each half of the branches), the
-last level of the maximum, sum, and the compare of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
+Since 2.0 the pass has five stages: fetch, look-up (the checks and the
+stored h of each child), the maximum over the branches (one compare deep up
+to 2^Y_W = 4), sum, and the compare of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
 next node's look-up and the compare shared one cycle, which does not fit
 10 ns. A child whose h is not stored yet (the node one, two or three
 above, still in the pipeline; an h is stored one cycle after its sum) is

@@ -24,8 +24,7 @@ module validator
 
   // Pipeline, one node per stage per cycle:
   //   fetch   read the node's entry from the bank (fetch_node), register it;
-  //   look-up check symbol and children, look up the stored path weight of each child, and the
-  //           heaviest of each half of the branches;
+  //   look-up check symbol and children, look up the stored path weight of each child;
   //   max     the heaviest child path;
   //   sum     own weight plus the heaviest child, store it;
   //   budget  the root's heaviest path against the budget.
@@ -109,15 +108,14 @@ module validator
   logic [NRESP-1:0][1:0] lk_kind;
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
-  // Max stage registers: the heaviest stored child path of each half of the branches (0 where
-  // none is stored or counted), and whether a branch names the node three above (in prev_sum
-  // now), two above (in last_sum now) or just above (in last_sum in the sum stage).
+  // Max stage registers: each branch's stored child path (0 where none is stored or counted), and
+  // whether a branch names the node three above (in prev_sum now), two above (in last_sum now)
+  // or just above (in last_sum in the sum stage).
   logic mx_valid;
   logic [NODE_W-1:0] mx_node;
   logic mx_used;
   logic [W_W-1:0] mx_weight;
-  logic [SUM_W-1:0] mx_half_low;
-  logic [SUM_W-1:0] mx_half_high;
+  logic [NRESP-1:0][SUM_W-1:0] mx_branch;
   logic mx_from_last;
   logic mx_from_prev;
   logic mx_next_from_last;
@@ -178,27 +176,42 @@ module validator
   // ---------------------------------------------------------------- max stage
   logic [SUM_W-1:0] mx_max;
 
-  // The last level of the maximum: the two half maxima and the sums of the nodes two and three
-  // above (when a branch names them), with the six compares side by side, so no registered sum
-  // enters a compare chain or a mux ahead of one.
-  always_comb begin
-    logic [3:0][SUM_W-1:0] cand;
-    logic [3:0][3:0] over;  // over[a][b]: candidate a is at least candidate b
-    logic [3:0] wins;
+  // The heaviest of the branches and the sums of the nodes two and three above (when a branch
+  // names them). Up to four branches, every candidate is compared with every other side by side,
+  // one compare deep; with more, a balanced tree of pairwise maxima first reduces the branches to
+  // four groups. No registered sum enters a compare chain or a mux ahead of one.
+  localparam int GROUPS = (NRESP < 4) ? NRESP : 4;
+  localparam int GROUP_SPAN = NRESP / GROUPS;
+  localparam int NCAND = GROUPS + 2;
 
-    cand[0] = mx_half_low;
-    cand[1] = mx_half_high;
-    cand[2] = mx_from_last ? last_sum : '0;
-    cand[3] = mx_from_prev ? prev_sum : '0;
-    for (int a = 0; a < 4; a++) begin
-      for (int b = 0; b < 4; b++) begin
+  always_comb begin
+    logic [NRESP-1:0][SUM_W-1:0] max_tree;
+    logic [NCAND-1:0][SUM_W-1:0] cand;
+    logic [NCAND-1:0][NCAND-1:0] over;  // over[a][b]: candidate a is at least candidate b
+    logic [NCAND-1:0] wins;
+
+    max_tree = mx_branch;
+    for (int span = 1; span < GROUP_SPAN; span = span * 2) begin
+      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
+        if (max_tree[low+span] > max_tree[low]) begin
+          max_tree[low] = max_tree[low+span];
+        end
+      end
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      cand[group] = max_tree[group*GROUP_SPAN];
+    end
+    cand[GROUPS]   = mx_from_last ? last_sum : '0;
+    cand[GROUPS+1] = mx_from_prev ? prev_sum : '0;
+    for (int a = 0; a < NCAND; a++) begin
+      for (int b = 0; b < NCAND; b++) begin
         over[a][b] = cand[a] >= cand[b];
       end
     end
     // The first candidate that is at least every later one and above every earlier one wins.
-    for (int a = 0; a < 4; a++) begin
+    for (int a = 0; a < NCAND; a++) begin
       wins[a] = 1'b1;
-      for (int b = 0; b < 4; b++) begin
+      for (int b = 0; b < NCAND; b++) begin
         if (b < a) begin
           wins[a] = wins[a] && !over[b][a];
         end else if (b > a) begin
@@ -207,7 +220,7 @@ module validator
       end
     end
     mx_max = '0;
-    for (int a = 0; a < 4; a++) begin
+    for (int a = 0; a < NCAND; a++) begin
       if (wins[a]) begin
         mx_max = cand[a];
       end
@@ -216,8 +229,6 @@ module validator
 
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
-  logic [SUM_W-1:0] lk_half_low;
-  logic [SUM_W-1:0] lk_half_high;
   logic lk_in_sum;
   logic lk_in_last;
   logic lk_in_max;
@@ -266,23 +277,6 @@ module validator
         end
       end
     end
-  end
-
-  // The maximum over each half of the branches by a balanced tree of pairwise maxima,
-  // log2(2^Y_W)-1 compare levels deep rather than a chain; the max stage takes the last level.
-  always_comb begin
-    logic [NRESP-1:0][SUM_W-1:0] max_tree;
-
-    max_tree = lk_branch;
-    for (int span = 1; span < NRESP / 2; span = span * 2) begin
-      for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
-        if (max_tree[low+span] > max_tree[low]) begin
-          max_tree[low] = max_tree[low+span];
-        end
-      end
-    end
-    lk_half_low  = max_tree[0];
-    lk_half_high = max_tree[NRESP/2];
   end
 
   assign bad_symbol = (lk_weight == '0);
@@ -434,8 +428,7 @@ module validator
   // node's sum.
   always_ff @(posedge clk) begin
     mx_weight <= lk_weight;
-    mx_half_low <= lk_half_low;
-    mx_half_high <= lk_half_high;
+    mx_branch <= lk_branch;
     mx_from_last <= lk_in_sum;
     mx_from_prev <= lk_in_last;
     mx_next_from_last <= lk_in_max;
