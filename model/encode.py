@@ -228,9 +228,10 @@ def ext_report(item, payload):
 
 def ext_trace_hdr(mode, kept=False, frozen=False, seq=0, status_code=0, index=0, length=0):
     """TRACE_HDR: 23:22 mode, 21 kept, 20 frozen, 19:18 seq, 17:15 status, 14:7 index,
-    5:0 length. With nothing kept every field but the mode is 0."""
+    5:0 length. With nothing kept every other field is 0, the mode too (STATE2 shows the
+    mode always)."""
     if not kept:
-        frozen, seq, status_code, index, length = False, 0, 0, 0, 0
+        mode, frozen, seq, status_code, index, length = 0, False, 0, 0, 0, 0
     return ext_report(XI_TRACE_HDR, (mode << 22) | (int(kept) << 21) | (int(frozen) << 20)
                       | (seq << 18) | (status_code << 15) | (index << 7) | length)
 

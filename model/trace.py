@@ -66,7 +66,7 @@ class TraceBuf:
     def header_word(self):
         kept = self.kept
         if kept is None:
-            return enc.ext_trace_hdr(self.mode)
+            return enc.ext_trace_hdr(0)
         return enc.ext_trace_hdr(self.mode, True, self.frozen, self.seq, kept.status, kept.index,
                                  len(kept.steps))
 

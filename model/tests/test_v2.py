@@ -35,8 +35,8 @@ def test_command_words_by_hand():
 def test_result_words_by_hand():
     # TRACE_HDR: mode 2 (LAST_FAIL), kept, seq 1, status NO_MATCH, index 3, length 2
     assert enc.ext_trace_hdr(2, True, False, 1, enc.NO_MATCH, 3, 2) == 0x50A48182
-    # nothing kept: every field 0 but the mode (ALL)
-    assert enc.ext_trace_hdr(3) == 0x50C00000
+    # nothing kept: every field 0, the mode too
+    assert enc.ext_trace_hdr(3) == 0x50000000
     # TRACE_VERDICT: leaf 7, seq 2, weight 300
     assert enc.ext_trace_verdict(True, 7, 2, 300) == 0x5107812C
     # TRACE_ENTRY index 4: seq 3, valid, node 9, has_y, y 2, x 1
@@ -180,8 +180,7 @@ def test_trace_first_fail_freezes_across_runs_and_rearm():
     run(seq, 2)
     assert seq.trace.kept is first and seq.trace.seq == 1
     seq.command(enc.trace_mode(enc.TR_FIRST_FAIL))
-    # re-armed: nothing kept, the header shows the mode in force (hand: 50400000)
-    assert seq.command(enc.read_ext(enc.XI_TRACE_HDR)) == [0x50400000]
+    assert seq.command(enc.read_ext(enc.XI_TRACE_HDR)) == [enc.ext_trace_hdr(0)]
     seq.target.illegal = (2, 1)
     run(seq, 2)
     assert seq.trace.kept.steps == [(0, 0, 2, True)] and seq.trace.seq == 2

@@ -107,10 +107,8 @@ package tb_irq_check_pkg;
         add(IRQ_VERDICT, cycle, cycle);
         if (pins.walk_data[29:27] == ST_BANK_ERROR) add(IRQ_BANK_ERROR, cycle, cycle);
       end
-      // ERROR's strobe is in the first cycle its error word is offered to res_tx, so the bit
-      // shows from the next cycle.
       if (new_cmd && pins.cmd_word_data[31:28] == {RTYPE_ERROR, 2'b00})
-        add(IRQ_ERROR, cycle + 1, cycle + 1);
+        add(IRQ_ERROR, cycle, cycle);
       // The VALIDATE report is loaded at or after the validator's done: the bit shows in the
       // report's first cycle, or one cycle before it.
       if (new_cmd && pins.cmd_word_data[31:30] == RTYPE_REPORT &&
