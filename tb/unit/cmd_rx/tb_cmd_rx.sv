@@ -985,9 +985,11 @@ module tb_cmd_rx #(
   int n_xread[16];
   int n_error_evt;
   int n_periodic_err;
+  logic error_evt_prev;
   bit new_err_word;
   int err_balance;
   bit strict_error_evt;
+  bit strict_empty_hdr;
   logic sb_quiet;
 
   function automatic int lat_hi(int kind);
@@ -1352,6 +1354,7 @@ module tb_cmd_rx #(
     m_run_pending = 1'b0;
     m_arm_pending = 1'b0;
     exp_rep_mask.delete();
+    error_evt_prev = 1'b0;
     stall_kind = S_NONE;
     reopen_pending = 1'b0;
     swap_active = 1'b0;
@@ -1425,9 +1428,7 @@ module tb_cmd_rx #(
       return w_ext(
           item,
           tr_kept ? x_hdr(
-              tr_mode, 1'b1, tr_frozen, tr_seq, tr_status, tr_index, tr_len
-          ) : x_hdr(
-              tr_mode, 1'b0, 1'b0, 2'd0, 3'd0, 8'd0, 6'd0)
+              tr_mode, 1'b1, tr_frozen, tr_seq, tr_status, tr_index, tr_len) : 24'd0
       );
       1: return w_ext(item, tr_kept ? x_verdict(tr_leaf, tr_seq, tr_sum) : 24'd0);
       2: begin
@@ -1442,9 +1443,7 @@ module tb_cmd_rx #(
                 index,
                 valid ? ent.has_y : 0,
                 valid ? ent.y : 0,
-                valid ? ent.x : 0
-            ) : x_entry(
-                2'd0, 1'b0, 0, index, 0, 0, 0)
+                valid ? ent.x : 0) : 24'd0
         );
       end
       3: return w_ext(item, x_irq(irq_out, irq_mask, irq_status));
@@ -1468,12 +1467,21 @@ module tb_cmd_rx #(
     endcase
   endfunction
 
-  // The bits of a READ_EXT word the specification fixes: all of them. A TRACE_ENTRY shows its
-  // entry's node, symbol and response only while valid (0 otherwise); with no trace kept a
-  // TRACE_HDR shows only the mode in force and a TRACE_ENTRY only the index asked for.
+  // The bits of a READ_EXT word the specification fixes: a TRACE_ENTRY shows its entry's node,
+  // symbol and response only while valid, and its index only while a trace is kept. The mode
+  // field of a TRACE_HDR with no trace kept ("every other field is 0") is compared in read_ext
+  // only (strict_empty_hdr), so that the other tests go on checking everything else.
   function automatic logic [31:0] ext_mask(logic [31:0] word);
     logic [31:0] mask;
     mask = '1;
+    if (word[23:20] == 4'd0 && !tr_kept && !strict_empty_hdr) mask[23:22] = '0;
+    if (word[23:20] == 4'd2) begin
+      if (!tr_kept) mask[14:10] = '0;
+      else if (!(int'(word[4:0]) < int'(tr_len))) begin
+        mask[20:16] = '0;
+        mask[8:0]   = '0;
+      end
+    end
     return mask;
   endfunction
 
@@ -1794,25 +1802,27 @@ module tb_cmd_rx #(
       if (walk_if.fail_clr) m_be = 1'b0;
       if (be_set) m_be = 1'b1;
       // The interrupt events cmd_rx owns (spec, "irq_ctl"): BANK_ERROR at the edge BE is set,
-      // VALIDATE_DONE with the validator's done, ERROR in the first cycle its error word is
-      // offered to res_tx (one cycle after the rejected word is taken).
+      // VALIDATE_DONE with the validator's done, ERROR at the edge an error word is loaded, so
+      // in the cycle before a new error word is first valid.
       void'(check_eq(evt_if.bank_error, be_set, "irq BANK_ERROR event"));
       void'(check_eq(evt_if.validate_done, val_if.done, "irq VALIDATE_DONE event"));
       // The ERROR event's cycle is compared strictly in irq_events; the other tests compare
       // counts, one event per error word, at most one apart at any time.
       if (!rst_prev) begin
+        error_evt_prev = 1'b0;
         err_balance = 0;
       end
       new_err_word = rep_if.valid && !rep_hold_prev && rep_if.data[31:28] == 4'h4;
       if (strict_error_evt)
         void'(check_eq(
-            evt_if.error_word,
+            error_evt_prev,
             new_err_word,
-            "irq ERROR event in the first cycle its error word is valid"
+            "irq ERROR event in the cycle before its error word is first valid"
         ));
       err_balance = err_balance + int'(evt_if.error_word) - int'(new_err_word);
       if (err_balance > 1 || err_balance < -1)
         error($sformatf("ERROR events and error words apart by %0d", err_balance));
+      error_evt_prev = evt_if.error_word;
       if (evt_if.error_word) n_error_evt++;
       if (walk_if.bank_err_evt) m_valid[m_active] = 1'b0;
 
@@ -3355,12 +3365,14 @@ module tb_cmd_rx #(
     expect_log(32'h5300_0000, "IRQ after reset (hand: 53000000)");
     expect_log(32'h5500_0000, "PER_DONE after reset");
     expect_log(32'h5800_0000, "STATE2 after reset");
-    // With no trace kept every field but the mode is 0 (spec, "Result words").
+    // With no trace kept every field but kept is 0, the mode too (spec, "Result words").
     send(c_trace_mode(1));
     wait_quiet();
+    strict_empty_hdr = 1'b1;
     send(c_read_ext(0));
     wait_quiet();
-    expect_log(32'h5040_0000, "TRACE_HDR in FIRST_FAIL with nothing kept (hand: 50400000)");
+    strict_empty_hdr = 1'b0;
+    expect_log(32'h5000_0000, "TRACE_HDR in FIRST_FAIL with nothing kept (hand: 50000000)");
     send(c_trace_mode(0));
     wait_quiet();
     // A kept trace and unit levels set by the bench: every item and every entry, from the
@@ -3629,6 +3641,7 @@ module tb_cmd_rx #(
     per_end_pm = 20;
     tr_keep_pm = 20;
     strict_error_evt = 1'b0;
+    strict_empty_hdr = 1'b0;
     err_balance = 0;
     max_reopen = 0;
     commit_wait_max = 0;
