@@ -41,6 +41,8 @@ successors of the current node are prefetched into registers in the node's
 first cycle, and the symbol weights and the output alphabet are used only
 from parity-checked copies taken at experiment start.
 
+twig_seq_apb, a second top level with an AMBA APB4 register front end on the command and result streams, is specified in doc/twig_seq_apb.rst.
+
 Block diagram
 =============
 
