@@ -35,7 +35,8 @@ module twig_seq #(
     output logic lin_rec_mismatch,
     output logic lin_alarm,
     output logic busy,
-    output logic fail
+    output logic fail,
+    output logic irq
 );
 
   // Supported parameter ranges: the fixed command and result fields are sized for these.
@@ -210,6 +211,13 @@ module twig_seq #(
       .ctl(ctl_lin.lin),
       .rep(lin_words.src)
   );
+
+  // Interrupt output of release 2.0, held low from a register until its sources land.
+  logic irq_q;
+  always_ff @(posedge clk) begin
+    irq_q <= 1'b0;
+  end
+  assign irq = irq_q;
 
   res_tx u_res_tx (
       .clk(clk),
