@@ -125,6 +125,35 @@ ls_elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat" &&) true
 	@echo "elab: lin_solve ($(LS_SETS)): no latch, loop, undriven or multiply driven net"
 
+# ---------------------------------------------------------------- twig_seq_apb
+# The APB4 front end of twig_seq (doc/twig_seq_apb.rst) joins lint and elab at its defaults and at
+# the twig_seq sets; each set also takes the FIFO depths to the same end of their range 2..64.
+APB_FLIST := rtl/twig_seq_apb.f
+APB_PARAMS_narrow := $(TS_PARAMS_narrow) CMD_DEPTH=2 RES_DEPTH=2
+APB_PARAMS_wide := $(TS_PARAMS_wide) CMD_DEPTH=64 RES_DEPTH=64
+# apb_yosys(log, -G flags): the elab script of the other tops, on twig_seq_apb.
+apb_yosys = TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/$(1).log -p "read_slang -f $(APB_FLIST) \
+	  --top twig_seq_apb $(2); hierarchy -check -top twig_seq_apb; proc; flatten; opt_clean; \
+	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat"
+
+.PHONY: apb_lint apb_elab
+lint: apb_lint
+elab: apb_elab
+
+apb_lint:
+	$(VERILATOR) $(VFLAGS_LINT) -f $(APB_FLIST) --top-module twig_seq_apb
+	$(SLANG) --quiet -Werror -f $(APB_FLIST) --top twig_seq_apb
+	$(foreach s,$(TS_SETS),$(VERILATOR) $(VFLAGS_LINT) $(addprefix -G,$(APB_PARAMS_$(s))) \
+	  -f $(APB_FLIST) --top-module twig_seq_apb &&) true
+	$(foreach s,$(TS_SETS),$(SLANG) --quiet -Werror $(addprefix -G ,$(APB_PARAMS_$(s))) \
+	  -f $(APB_FLIST) --top twig_seq_apb &&) true
+
+apb_elab:
+	mkdir -p $(BUILD)
+	$(call apb_yosys,apb_elab,)
+	$(foreach s,$(TS_SETS),$(call apb_yosys,apb_elab_$(s),$(addprefix -G ,$(APB_PARAMS_$(s)))) &&) true
+	@echo "elab: twig_seq_apb (defaults $(TS_SETS)): no latch, loop, undriven or multiply driven net"
+
 # ---------------------------------------------------------------- test
 # A unit bench's files.f lists everything it compiles (package, interfaces, unit, checkers,
 # bench); the top bench compiles the whole design, all checkers and its own files.
