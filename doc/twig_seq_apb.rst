@@ -292,7 +292,7 @@ CORE_STATUS (the core's outputs in the setup cycle)::
 ``BY`` is ``busy``, ``FL`` ``fail``, ``LA`` ``lin_alarm`` and ``IQ`` the
 core's ``irq``. They follow the core (doc/spec.rst): ``fail``, ``lin_alarm``
 and the core's ``irq`` are cleared by the core's own commands (CLEAR_FAIL,
-SET_LIN, the core's interrupt clear), not by a bus write.
+SET_LIN, IRQ_CLEAR), not by a bus write.
 
 IRQ_STATUS, IRQ_MASK::
 
@@ -400,10 +400,11 @@ Interrupt
 ``irq`` in cycle c+1 is the OR over bits i of IRQ_STATUS[i] AND IRQ_MASK[i]
 in cycle c: one flop after the sources, level, active high, 0 in reset and
 from reset until a source is unmasked. The core's ``irq`` (itself the OR of
-the core's sticky status under the core's mask, cleared by the core's
-write-one-to-clear command) enters as bit 4, so one line serves both; the
-interrupt handler reads IRQ_STATUS and, when CORE_IRQ is set, the core's
-status through the command stream.
+the core's sticky status under the core's mask, set by its IRQ_MASK command
+and cleared by its write-one-to-clear IRQ_CLEAR command, doc/spec.rst
+"irq_ctl") enters as bit 4, so one line serves both; the interrupt handler
+reads IRQ_STATUS and, when CORE_IRQ is set, the core's interrupt status
+through the command stream (READ).
 
 Latencies from the cause: a CMD_OVF or RES_UNF set at the completion edge of
 cycle a shows in IRQ_STATUS from cycle a+1 and on ``irq`` from a+2; a level
