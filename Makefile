@@ -154,6 +154,59 @@ apb_elab:
 	$(foreach s,$(TS_SETS),$(call apb_yosys,apb_elab_$(s),$(addprefix -G ,$(APB_PARAMS_$(s)))) &&) true
 	@echo "elab: twig_seq_apb (defaults $(TS_SETS)): no latch, loop, undriven or multiply driven net"
 
+# ---------------------------------------------------------------- twig_seq_apb bench
+# tb/apb at the defaults, at the twig_seq sets with the FIFO depths at the same end of their
+# range (APB_PARAMS_* above), and at the defaults with the two depths at opposite ends. Each set
+# builds in $(BUILD)/apb_<set> with its vectors from tb/apb/gen_vectors.py; a test's id is
+# apb_<set>/<name>. make test runs them all.
+APB_SETS := def narrow wide dmin dmax
+APB_TB_PARAMS_def :=
+APB_TB_PARAMS_narrow := $(APB_PARAMS_narrow)
+APB_TB_PARAMS_wide := $(APB_PARAMS_wide)
+APB_TB_PARAMS_dmin := CMD_DEPTH=2 RES_DEPTH=64
+APB_TB_PARAMS_dmax := CMD_DEPTH=64 RES_DEPTH=2
+APB_IDS := $(addprefix apb_,$(APB_SETS))
+APB_RTL_FILES := $(RTL_FILES) $(filter %.sv,$(shell cat $(APB_FLIST)))
+APB_TB_FILES := $(shell cat tb/apb/files.f)
+# err_saturate takes 262,000 cycles; the counts are 16 bits at every set, so it runs at def only.
+APB_SAT_SKIP := the 16-bit counts do not depend on the parameters; run at the defaults only
+apb_genargs = $(foreach p,$(APB_TB_PARAMS_$(1)),--$(subst =, ,$(p)))
+
+.PHONY: test_apb $(addprefix test_,$(APB_IDS)) $(addprefix build_,$(APB_IDS)) \
+	$(addprefix apb_vec_,$(APB_SETS))
+
+define APB_RULES
+$(BUILD)/apb_$(1)/obj/sim: $(APB_RTL_FILES) $(APB_FLIST) rtl/twig_seq.f tb/apb/files.f $(APB_TB_FILES)
+	mkdir -p $(BUILD)/apb_$(1)
+	$(VERILATOR) $(VFLAGS_SIM) $(addprefix -G,$(APB_TB_PARAMS_$(1))) -f $(APB_FLIST) -f tb/apb/files.f \
+	  --top-module tb_twig_seq_apb --Mdir $(BUILD)/apb_$(1)/obj -o sim \
+	  >$(BUILD)/apb_$(1).build.log 2>&1 || { tail -40 $(BUILD)/apb_$(1).build.log; exit 1; }
+
+build_apb_$(1): $(BUILD)/apb_$(1)/obj/sim
+
+apb_vec_$(1): venv
+	$(PYTHON) tb/apb/gen_vectors.py $(BUILD)/apb_$(1)/vec $(call apb_genargs,$(1))
+
+test_apb_$(1): $(BUILD)/apb_$(1)/obj/sim apb_vec_$(1)
+	mkdir -p $(BUILD)/apb_$(1)/ids/apb_$(1)
+	sed -E '$(if $(filter-out def,$(1)),s/^err_saturate .*/err_saturate skip $(APB_SAT_SKIP)/)' \
+	  tb/apb/tests.txt >$(BUILD)/apb_$(1)/ids/apb_$(1)/tests.txt
+	bash tb/run_tests.sh $(BUILD)/apb_$(1)/obj/sim $(BUILD)/apb_$(1)/ids/apb_$(1)/tests.txt \
+	  $(BUILD)/apb_$(1)/logs $(BUILD)/results.txt $(BUILD)/apb_$(1)
+endef
+$(foreach s,$(APB_SETS),$(eval $(call APB_RULES,$(s))))
+
+# The APB bench alone, with the summary rule of test.
+test_apb:
+	mkdir -p $(BUILD)
+	rm -f $(BUILD)/results.txt
+	$(MAKE) -k -j4 $(addprefix test_,$(APB_IDS)) || true
+	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt 2>/dev/null); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt 2>/dev/null); \
+	  missing=0; for t in $(APB_IDS); do grep -q " $$t/" $(BUILD)/results.txt 2>/dev/null \
+	    || { echo "test_apb: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
+	  echo "$${pass:-0} passed, $$(( $${fail:-0} + missing )) failed"; \
+	  [ "$${fail:-0}" -eq 0 ] && [ $$missing -eq 0 ]
+
 # ---------------------------------------------------------------- test
 # A unit bench's files.f lists everything it compiles (package, interfaces, unit, checkers,
 # bench); the top bench compiles the whole design, all checkers and its own files.
@@ -274,11 +327,11 @@ test:
 	mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(TBS))
 	rm -f $(BUILD)/results.txt
 	$(MAKE) -k -j4 test_model $(addprefix test_,$(TBS)) $(addprefix test_,$(TS_IDS)) \
-	  $(addprefix test_,$(LS_IDS)) test_soak || true
+	  $(addprefix test_,$(LS_IDS)) test_soak $(addprefix test_,$(APB_IDS)) || true
 	@test -s $(BUILD)/results.txt || { echo "test: no results"; exit 1; }
 	@pass=$$(grep -c '^PASS ' $(BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(BUILD)/results.txt); \
 	  kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/results.txt); skip=$$(grep -c '^SKIP ' $(BUILD)/results.txt); \
-	  missing=0; for t in model $(TBS) $(TS_IDS) $(LS_IDS) soak; do grep -q " $$t/" $(BUILD)/results.txt \
+	  missing=0; for t in model $(TBS) $(TS_IDS) $(LS_IDS) soak $(APB_IDS); do grep -q " $$t/" $(BUILD)/results.txt \
 	    || { echo "test: no results from $$t (build failed?)"; missing=$$((missing+1)); }; done; \
 	  echo "$$pass passed, $$((fail+missing)) failed, $$skip skipped (tb/set_skips.txt), $$kfail known failing (tests/known_failing.txt)"; \
 	  [ $$fail -eq 0 ] && [ $$missing -eq 0 ]
