@@ -37,6 +37,7 @@ module tb_gate;
   wire lin_rec_mismatch;
   wire lin_alarm;
   wire busy;
+  wire irq;
 `ifdef TB_HAS_FAIL
   wire fail;
 `else
@@ -69,12 +70,13 @@ module tb_gate;
 `ifdef TB_HAS_FAIL
       .fail(fail),
 `endif
-      .busy(busy)
+      .busy(busy),
+      .irq(irq)
   );
 
   // Every control output; each must be known in every cycle out of reset. A new control output
   // goes into this list and into the port list above.
-  wire [9:0] control_outputs = {
+  wire [10:0] control_outputs = {
     cmd_ready,
     res_valid,
     x_valid,
@@ -84,7 +86,8 @@ module tb_gate;
     lin_rec_checked,
     lin_rec_mismatch,
     lin_alarm,
-    fail
+    fail,
+    irq
   };
 
   always #CLK_HALF_NS clk = ~clk;
@@ -124,7 +127,8 @@ module tb_gate;
     if (checking) begin
       if ((^control_outputs) === 1'bx && errors < 20) begin
         $display("ERROR cycle %0d: control output unknown: cmd_ready res_valid x_valid y_ready",
-                 cycle, " busy lin_rec_valid lin_rec_checked lin_rec_mismatch lin_alarm fail = %b",
+                 cycle,
+                 " busy lin_rec_valid lin_rec_checked lin_rec_mismatch lin_alarm fail irq = %b",
                  control_outputs);
         errors = errors + 1;
       end
@@ -287,7 +291,7 @@ module tb_gate;
         // First edge out of reset: the reset values of doc/spec.rst, "Ports".
         @(posedge clk);
         if (cmd_ready !== 1'b1 || res_valid !== 1'b0 || x_valid !== 1'b0 || y_ready !== 1'b1
-            || busy !== 1'b0 || lin_rec_valid !== 1'b0 || lin_alarm !== 1'b0) begin
+            || busy !== 1'b0 || lin_rec_valid !== 1'b0 || lin_alarm !== 1'b0 || irq !== 1'b0) begin
           report_error("outputs after reset differ from the spec's reset values");
         end
       end else if (op == "mealy") begin
