@@ -1046,8 +1046,10 @@ registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
 every experiment (the cycle after its start: the root's entry cycle, or
 its CHECK); ``step_valid`` in the cycle after a step closes, with the
 node, the symbol and the response (``has_y`` = 0 when the symbol was taken
-but the experiment ended before its response: TIMEOUT, or BANK_ERROR in the
-cycle the symbol was taken or later); and ``exp_end`` in the cycle after the
+but the experiment ended before its response was accepted: TIMEOUT, or a
+BANK_ERROR made in the cycle the symbol was taken or later in a cycle with no
+response; a BANK_ERROR made in the cycle a response is accepted, from the
+selected candidate or a copy, keeps that response, ``has_y`` = 1); and ``exp_end`` in the cycle after the
 verdict is made, with the verdict's status, leaf, weight sum and steps and
 the experiment's index in its RUN (1 for the first). A step closes when its
 response is accepted, or when the experiment ends after the step's symbol

@@ -5,39 +5,54 @@ in-field checks of control FSMs and GF(2) linear blocks that have no scan access
 machine under test through a stored, weighted, adaptive experiment tree over valid/ready streams
 and reports which state the machine started or ended in, or that it matches no good state. Its
 lin_chk unit checks a GF(2) linear block by reconstructing each applied input from the block's
-outputs. One clock (50 MHz on sky130hd), one synchronous reset, flat ports.
+outputs. One clock (target 100 MHz on sky130hd, 50 MHz the floor), one synchronous reset, flat
+ports.
 
-The specification is [doc/spec.rst](doc/spec.rst) (version 1.0): block diagram, parameters,
-ports, command and result encodings, timing diagrams, error policy, invariants and the proved
-properties. The test plan is [doc/test_plan.rst](doc/test_plan.rst).
+The specification is [doc/spec.rst](doc/spec.rst) (version 2.0): block diagram, parameters,
+ports, command and result encodings, timing diagrams, error policy, clock and constraints,
+invariants and the proved properties. The test plan is [doc/test_plan.rst](doc/test_plan.rst).
+The APB front end twig_seq_apb is specified in [doc/twig_seq_apb.rst](doc/twig_seq_apb.rst).
 
-## Release 1.0
+## Release 2.0
 
-twig_seq has the units of the specification (cmd_rx, tree_bank, validator, walker, lin_chk,
-res_tx) and the features of release 1.0:
+twig_seq has nine units (cmd_rx, tree_bank, validator, walker, lin_chk, res_tx, period_tmr,
+trace_buf, irq_ctl). Release 1.0's features stay as they were: configuration readback (READ),
+even parity on every stored item with BANK_ERROR and the in-field re-check (VALIDATE of the
+active bank), the sticky `fail` output with CLEAR_FAIL, the quiet RUN with its SUMMARY, the
+lin_chk self-test (LIN_TEST) and the SET_LIN commit that waits for an untaken LIN_MISMATCH.
+Release 2.0 adds:
 
-- configuration readback: READ returns one self-identifying report word per item (node header,
-  branch, weight, output alphabet of either bank, budget, staged or committed lin_chk row, k);
-- storage integrity: even parity on every stored item of both banks; the walker ends an
-  experiment with BANK_ERROR on a parity fault in what it uses, and VALIDATE re-checks the
-  active bank in the field (PARITY, TABLE_PARITY);
-- a sticky `fail` output, cleared by CLEAR_FAIL, and the quiet RUN, which sends only non-OK
-  verdicts and one SUMMARY word;
-- lin_chk self-test: LIN_TEST inverts chosen bits of the next checked record, so the alarm path
-  is tested in the field; its verdict carries an injected flag;
-- the SET_LIN commit waits for an untaken LIN_MISMATCH report, so the first mismatch of every
-  configuration gets its verdict.
+- successor prefetch: in a node's first cycle the walker reads, through 2^Y_W candidate header
+  ports of the bank, the header of every node the node's branches name, and registers it with
+  its budget decision; the response-accept cycle is then the y port, the alphabet bit, a
+  2^Y_W-to-1 select of registered candidates and the state decision, with no bank read (the
+  spec's "walker", "Successor prefetch"; header-only candidates, chosen by area);
+- checked copies: the symbol weights and the output alphabet are copied with their parity at
+  experiment start, checked in every cycle of the experiment and used only from the copies, so
+  an upset of the bank after a read no longer reaches the step that uses it;
+- failure trace (trace_buf): two NODES-entry buffers, one recording and one kept, with modes
+  OFF, FIRST_FAIL, LAST_FAIL and ALL (TRACE_MODE); READ_EXT reads the kept trace's header,
+  verdict and each step {node, x, y}, never a trace still being recorded;
+- interrupt (irq_ctl): a registered `irq` output, the OR of nine sticky sources under a mask
+  (IRQ_MASK, IRQ_CLEAR write-one-to-clear, READ_EXT);
+- periodic in-field check (period_tmr): SET_PERIOD and RUN with its periodic bit run a quiet
+  RUN every period, start to start; overruns counted, never overlapping RUNs; silent while all
+  is OK; ABORT and stop-on-fail; periods done, failed and overruns readable;
+- READ_EXT and the extended report word (type 1, sub-type 1), the PERIODIC error reason;
+- production constraints (`syn/twig_seq.sdc`) at 100 MHz, with the validator's pass one stage
+  longer (done within NODES+4 cycles) and cmd_rx's payload registers off the command checks;
+- a second top level, `twig_seq_apb`: an AMBA APB4 completer with command and result FIFOs
+  and one merged interrupt in front of the unchanged core (below).
 
-This is release 1.0 of twig_seq: every feature above is in, CI runs lint, test, elab,
-coverage, formal and mutants, and the release layout and gate-level test pass (figures
-below). After 1.0, twig_seq takes fixes only; new function goes into companion blocks. The
-first companion, lin_solve, is in this repository (see below).
+Every 1.0 command, word and cycle figure stays valid unless the spec's 2.0 text changes it
+(sub-opcodes 2 to 6 of opcode 0xF are now defined; VALIDATE takes two cycles more).
 
 ## Repository
 
 | path | contents |
 |---|---|
-| `rtl/` | twig_seq: package, unit interfaces, six units, top level `twig_seq`; file list `rtl/twig_seq.f` |
+| `rtl/` | twig_seq: package, unit interfaces, nine units, top level `twig_seq`; file list `rtl/twig_seq.f` |
+| `rtl/apb/` | twig_seq_apb: the APB4 front end (apb_regs, sync_fifo, fifo_if, package, top level); file list `rtl/twig_seq_apb.f` |
 | `rtl/lin_solve/` | the companion block lin_solve, file list `rtl/lin_solve/lin_solve.f` |
 | `tb/chk/` | bound checker modules of twig_seq (assertions, one per unit), the test plan's cover points, file list `tb/chk/chk.f` |
 | `tb/common/` | shared unit-bench package: clock, reset, cycle watchdog, check helpers |
@@ -45,13 +60,14 @@ first companion, lin_solve, is in this repository (see below).
 | `tb/top/` | top-level test bench (host, Mealy target, linear-block model, monitor, scoreboard, res order model) |
 | `tb/soak/` | constrained-random command soak of the whole block against a transaction model |
 | `tb/gate/` | plain gate-level bench for Icarus and the model script that writes its vectors |
-| `tb/lin_solve/` | lin_solve's checkers, unit benches and top-level bench |
+| `tb/apb/` | twig_seq_apb's bench: APB4 requester, protocol and register checkers, register-map model, vectors from the model |
+| `tb/lin_solve/` | lin_solve's checkers, unit benches, top-level bench and gate-level bench |
 | `tb/mutants.tsv`, `tb/lin_solve/mutants.tsv` | the mutation tables of twig_seq and lin_solve (deliberate test bugs, applied to a copy by `make mutants`) |
-| `formal/` | SymbiYosys jobs with their formal checkers and environments (lin_solve's are `ls_<unit>`); `formal/eqy/` equivalence proofs of the waived mutants |
+| `formal/` | SymbiYosys jobs with their formal checkers and environments (lin_solve's are `ls_<unit>`, twig_seq_apb's `apb_<unit>`); `formal/eqy/` equivalence proofs of the waived mutants |
 | `tests/cases/` | hand-written top-level cases |
-| `model/` | Python reference model: Mealy machines, weighted successor trees, GF(2) reconstruction rows, the sequencer, case generators, lin_solve's solver model, pytest |
-| `syn/` | timing constraints and OpenROAD-flow-scripts settings for sky130hd, the layout report reader; `syn/lin_solve/` for lin_solve |
-| `doc/` | specifications (`spec.rst`, `lin_solve.rst`) and the test plan |
+| `model/` | Python reference model: Mealy machines, weighted successor trees, GF(2) reconstruction rows, the sequencer with the 2.0 trace, interrupt and periodic check, case generators, lin_solve's solver model, pytest |
+| `syn/` | timing constraints and OpenROAD-flow-scripts settings for sky130hd, the pre-layout timing script and the layout report reader; `syn/lin_solve/` for lin_solve |
+| `doc/` | specifications (`spec.rst`, `twig_seq_apb.rst`, `lin_solve.rst`) and the test plans (`test_plan.rst`, `lin_solve_test_plan.rst`) |
 
 ## Build and test
 
@@ -59,16 +75,18 @@ Test command (what CI runs through `.ci/run`):
 
     make lint test elab coverage formal mutants
 
-- `make lint`: Verilator `--lint-only -Wall` and slang `-Werror` on twig_seq at each parameter
-  set and on lin_solve at both of its sets, and Verible's format check of every SystemVerilog
-  file.
+- `make lint`: Verilator `--lint-only -Wall` and slang `-Werror` on twig_seq and on
+  twig_seq_apb at each parameter set and on lin_solve at both of its sets, and Verible's format
+  check of every SystemVerilog file.
 - `make test`: the Python model's pytest suite, then every unit bench, the top-level bench and
-  the command soak of twig_seq, and lin_solve's benches, each test on a fixed seed, built with
+  the command soak of twig_seq, twig_seq_apb's bench, and lin_solve's benches, each test on a
+  fixed seed, built with
   `--assert --x-initial unique --x-assign unique` and run with `+verilator+rand+reset+2`. It
   ends with one line `N passed, N failed, N skipped, N known failing` and fails if any test
   outside `tests/known_failing.txt` fails or a bench produced no results.
-- `make elab`: Yosys reads the whole design through slang, at every parameter set; it fails on a
-  latch, a combinational loop, or an undriven or multiply driven net.
+- `make elab`: Yosys reads twig_seq, twig_seq_apb and lin_solve through slang, at every
+  parameter set; it fails on a latch, a combinational loop, or an undriven or multiply driven
+  net.
 - `make coverage`: every twig_seq unit and top-level test again on coverage builds (default
   parameters), merged; `tb/cov_report.py` prints the RTL's line and branch coverage and fails
   under 90 % or when a cover point of [doc/test_plan.rst](doc/test_plan.rst) was not hit.
@@ -77,7 +95,8 @@ Test command (what CI runs through `.ci/run`):
   their own, and the report prints lin_solve's line, branch and cover-point figures against
   [doc/lin_solve_test_plan.rst](doc/lin_solve_test_plan.rst) (`tb/lin_solve/coverage.vlt`:
   only the benches and checkers excluded); either block's miss fails the target.
-- `make formal`: every SymbiYosys job in `formal/`, twig_seq's and lin_solve's; a job passes
+- `make formal`: every SymbiYosys job in `formal/`, twig_seq's, twig_seq_apb's and lin_solve's;
+  a job passes
   only on sby's PASS for each of its tasks (an undecided proof, an error or a missing tool
   fails the target).
 - `make mutants`: each of the 30 deliberate faults of `tb/mutants.tsv` and the 20 of
@@ -102,21 +121,33 @@ read_slang, SymbiYosys with yices and abc, Python 3.11 or newer.
 Outside CI (release checks; `FLOW_HOME` and `PDK_ROOT` set, as on the flow machines):
 
 - `make pnr NUM_CORES=4`: the stock OpenROAD flow (`syn/config.mk`, `syn/twig_seq.sdc`) into
-  `$(BUILD)/pnr`, then `make pnr_report`.
+  `$(BUILD)/pnr`, then `make pnr_report`; at 10 ns, or at the 20 ns floor with
+  `CLOCK_PERIOD_NS=20` in the environment.
 - `make pnr_report`: `syn/pnr_report.py` reads a finished run and prints cell count, area,
   utilisation, setup and hold slack at the slow and fast corners (OpenSTA on the final
   database with its extracted parasitics), the slack of the response-accept path (y_data into
-  the walker's registers), router DRC violations and unrouted nets. It fails on a missing or
-  unparsed report and on a missed target: setup and hold >= 0 at both corners, 0 DRC,
+  the walker's registers), the clock tree's arrival against the 1.8 ns the virtual I/O clock
+  carries and the input and output paths without the credit a difference gives them, router
+  DRC violations and unrouted nets. It fails on a missing or unparsed report and on a missed
+  target: setup and hold >= 0 at both corners, I/O paths >= 0 without tree credit, 0 DRC,
   0 unrouted.
+- `make syn_timing`: twig_seq through the flow to floorplan at the constraints' clock, then
+  `syn/report_timing.tcl`: the worst setup slack per corner, the worst path into each unit and
+  the whole response-accept path (data pins only, as resets are not yet buffered); it fails on
+  a negative slack or an incomplete report.
 - `make gatesim`: Icarus runs `tb/gate/tb_gate.sv` on the run's final netlist
   (`GATE_NETLIST=` for another) with the kit's sky130_fd_sc_hd cell models, from X: the
   specification's customer example and the lecture's lin_chk example, every result word and
   lin_chk record against the model's values, every control output known in every cycle out of
   reset. `make gatesim_rtl` runs the same bench on the RTL in Verilator (Icarus does not take
   the units' interface ports).
-- `make ls_syn`: lin_solve at its widest parameters through the flow to floorplan, with the
-  pre-route slack.
+- `make ls_pnr NUM_CORES=4` and `make ls_pnr_report`: lin_solve at its defaults through the
+  flow at 50 MHz (`syn/lin_solve/config.mk`, `syn/lin_solve/lin_solve.sdc`, the same style of
+  constraints), read by the same report script.
+- `make ls_gatesim`: `tb/lin_solve/gate/tb_ls_gate.sv` in Icarus on ls_pnr's final netlist with
+  the kit's cell models, from X (`make ls_gatesim_rtl`: the same bench on the RTL in Verilator).
+- `make ls_syn`: lin_solve at its widest parameters through the flow to floorplan at 20 ns and
+  at 10 ns, with the pre-route slack of each.
 - `formal/eqy/prove.sh <id> <config> <build>`: the eqy proof of a waived mutant.
 
 ## What has been run
