@@ -582,9 +582,10 @@ Extended reports (cmd_rx, type 1 with ``[29:28]`` = 1, READ_EXT), by item
                                          7:0 count n of the periodic RUN
 
 TRACE_HDR, TRACE_VERDICT and TRACE_ENTRY describe the *kept* trace only (see
-"trace_buf"); ``kept`` = 0 means none is held, and then every other field is
-0 and TRACE_ENTRY's ``valid`` is 0. ``valid`` is also 0 for an index at or
-above the kept trace's length. ``seq`` counts the traces kept (modulo 4):
+"trace_buf"); ``kept`` = 0 means none is held, and then every field but
+TRACE_HDR's ``mode`` and TRACE_ENTRY's ``index`` (the index asked for) is 0,
+``valid`` included. ``valid`` is also 0 for an index at or above the kept
+trace's length, and then node, ``has_y``, y and x are 0. ``seq`` counts the traces kept (modulo 4):
 a host that reads the header and then the entries sees the same ``seq``
 in each word, or knows that a newer trace replaced the one it was reading.
 ``status``, ``leaf`` and ``weight_sum`` are the verdict fields of the traced
@@ -729,6 +730,9 @@ the output alphabet. Beside the walker's main port, 2^Y_W *candidate
 header ports* on the same ``rd_bank``: port y returns used, sync, symbol
 and header parity of the node ``cand_node[y]`` names (see "walker",
 successor prefetch). Every read port is a plain multiplexer on the flops.
+A candidate port naming a node at or above NODES (a CHILD value the walker
+rejects by ``in_range``; possible only when NODES is not a power of two)
+returns an all-zero header.
 
 Swap: cmd_rx holds ``swap_req`` until ``swap_ack``. tree_bank raises
 ``swap_ack`` (combinational) and flips the pointer at the same edge in a
@@ -783,11 +787,15 @@ checks the parity of the symbol weights and the output alphabet
 
 Then node 0 must be used (NO_ROOT) and h(0) must not exceed the budget
 (OVER_BUDGET). The first fault found, in the order of the pass, ends the
-pass. ``done`` follows within NODES+3 cycles of ``start`` (NODES+2 in 1.0:
-the heaviest-path compare with the budget has its own pipeline stage since
-2.0, as the sum, the forwarding and the compare did not fit one 10 ns
-cycle). At ``done`` the
-validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
+pass. ``done`` follows within NODES+4 cycles of ``start`` (NODES+2 in 1.0).
+Since 2.0 the pass has five stages: fetch, look-up (the checks and the
+stored h of each child), maximum over the branches, sum, and the compare
+of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
+next node's look-up and the compare shared one cycle, which does not fit
+10 ns. A child whose h is not stored yet (the node one or two above, still
+in the pipeline) is flagged in the look-up and takes the sum registered in
+the cycle before, so no sum is forwarded through a maximum or an adder.
+At ``done`` the validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
 checked (see tree_bank for what a pass or a fail does to the flag). cmd_rx
 stalls commands during the pass, so no write reaches the bank under it; a
 re-check of the active bank runs beside the walker, on its own read port.
@@ -873,9 +881,14 @@ over               w(c_sym) > headroom - w(x of the current node), both weights
                    current node's symbol is even taken
 =================  ==================================================================
 
+The walker makes the ``over`` decision for every symbol from its registers,
+beside the bank reads, and candidate y takes the bit of its ``c_sym``: the
+entry cycle's serial chain is the main port, the candidate port and a
+2^X_W-to-1 select.
+
 The *response-accept cycle* is then: ``y_data``, the alphabet copy's bit y,
 a 2^Y_W-to-1 select of candidate y, and the state decision (ILLEGAL_Y;
-LEAF: OK; NONE or not ``in_range``: NO_MATCH at the current node; CHILD
+the selected slot's parity: BANK_ERROR; LEAF: OK; NONE or not ``in_range``: NO_MATCH at the current node; CHILD
 with ``c_used`` = 0: CHECK for NO_MATCH; with ``over``: CHECK for BUDGET;
 otherwise the child is entered: its header and x come from the candidate).
 No bank read, adder or compare follows the select. Candidates are loaded
@@ -915,7 +928,11 @@ depends on it and never after the select of the response-accept cycle:
   during the experiment ends it at the node it is at, at the end of that
   cycle. A fault in a symbol no node uses counts too: the table is
   corrupt. In the accept cycle the check comes from registers, beside the
-  select, not after it.
+  select, not after it. A copy fault takes precedence over every other
+  outcome of its cycle (TIMEOUT, ILLEGAL_Y, the branch): BANK_ERROR at the
+  current node. In WAIT_X an untaken x is withdrawn and a taken one counts,
+  as for an entered node's fault below; in WAIT_Y a response arriving in
+  that cycle is the step's response (it is not stray).
 * Entered node. In the entry cycle the walker checks its header (from its
   registers, loaded from the candidate or, for the root, from the start
   read) and every branch slot as the main port returns it. A fault ends
@@ -928,7 +945,8 @@ depends on it and never after the select of the response-accept cycle:
   registers for every candidate and selected with it), so a candidate that
   differs from the slot it was read from ends the experiment with
   BANK_ERROR at the current node. The response of that cycle is the step's
-  response (it is not stray).
+  response (it is not stray). An illegal response is ILLEGAL_Y before this
+  check, as it selects no candidate.
 * A node decided on but not entered. An experiment that would end at the
   root or at a child without entering it (unused root or child: NO_MATCH;
   root or child over budget: BUDGET) first spends one CHECK cycle on that
@@ -952,7 +970,12 @@ RUN bookkeeping. An experiment starts only while the active bank is
 validated. At an experiment boundary with repeats left and the active bank
 not validated (after a BANK_ERROR, or a failed re-check by VALIDATE), the
 repeats are cancelled and the RUN ends as after ABORT. ABORT in the very
-cycle a repeat could start wins: that repeat does not start.
+cycle a repeat could start wins: that repeat does not start. The cycle of
+``run_start`` (or of period_tmr's ``start``) starts the first experiment
+or is no boundary: if the first experiment cannot start there (a swap
+pending, or the flag lost at that very edge), the RUN's first boundary is
+the next cycle, so a RUN that finds the bank not validated is cancelled
+one cycle after its start strobe.
 
 ``y_ready`` is high out of reset. A response arriving while no experiment
 waits for one (idle, holding a verdict, in CHECK, waiting for ``x_ready``,
@@ -1001,13 +1024,22 @@ would begin a RUN now; ``run_end``, a strobe at the edge a RUN ends (its
 last word taken, or the boundary at which it ends without a word; also the
 all-zero SUMMARY after ABORT), with ``run_failed`` (a verdict of the RUN was
 not OK) and ``run_cut`` (the RUN ended before all its experiments, by ABORT
-or a cancellation, or it is the all-zero SUMMARY). ``busy`` is high while a
-RUN is in progress or the periodic check is active, and until the check's
-last word is taken.
+or a cancellation, or it is the all-zero SUMMARY); ``run_failed`` and
+``run_cut`` have a meaning only with ``run_end``. A periodic RUN whose last
+verdict is OK and that sends no SUMMARY ends in the cycle that verdict
+would have been offered in. ``run_end`` never depends on ``start`` in the
+same cycle (``start`` depends on ``run_idle``), so the two units form no
+loop. ``busy`` is high while a RUN is in progress or the periodic check is
+active, and until the check's last word is taken. It is registered: high
+in cycle c+1 if a RUN is in progress after the edge ending cycle c or
+``active`` is high in cycle c. When a check ends at the end of its last RUN
+(``run_cut``, or a failed RUN with stop on fail) ``active`` falls at the
+edge that RUN ends and ``busy`` one cycle later.
 
 Trace port. The walker reports to trace_buf (``walk_trace_if``), from
 registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
-every experiment; ``step_valid`` in the cycle after a step closes, with the
+every experiment (the cycle after its start: the root's entry cycle, or
+its CHECK); ``step_valid`` in the cycle after a step closes, with the
 node, the symbol and the response (``has_y`` = 0 when the symbol was taken
 but the experiment ended before its response: TIMEOUT, or BANK_ERROR in the
 cycle the symbol was taken or later); and ``exp_end`` in the cycle after the
@@ -1105,9 +1137,10 @@ counters: periods done, periods failed, overruns.
   starts at once, like any RUN; at the end of e+1 ``active`` and
   ``per_run`` are set and the counter is loaded with P-1.
 * Period start: the cycle in which the counter is 0, every P cycles after
-  the arm strobe (start to start); the counter is reloaded with the period
-  register's value then, so a SET_PERIOD takes effect from the next period
-  start. If in that cycle the walker is ``run_idle``, no start is
+  the arm strobe (start to start); the counter is reloaded with P-1 from
+  the period register as it is in that cycle, so a SET_PERIOD takes effect
+  from the next period start (one whose strobe falls in a start cycle, from
+  the start after). If in that cycle the walker is ``run_idle``, no start is
   ``pending`` and no ABORT strobe is seen, period_tmr drives ``start``
   (with n) in that same cycle and the walker begins the RUN. Otherwise the
   start is an *overrun*: the overrun counter and irq OVERRUN count it and
@@ -1144,12 +1177,14 @@ A period in which every experiment ends OK sends no word. The walker's
 trace_buf
 ---------
 
-Two buffers of NODES entries of {node, x, y, has_y}, each with a verdict
-record {status, leaf, weight sum, steps, index}: one *records* the
-experiment in progress, the other holds the *kept* trace. An experiment
+Two buffers of NODES entries of {node, x, y, has_y}: one *records* the
+experiment in progress, the other holds the *kept* trace, with the kept
+trace's verdict record {status, leaf, weight sum, steps, index}. The
+recording buffer needs no record of its own, as ``exp_end`` brings every
+verdict field in the cycle the experiment is kept or dropped. An experiment
 never has more than NODES steps. Storage: 2 x NODES x (NODE_W + X_W + Y_W
-+ 1) + 2 x (3 + VAL_W + SUM_W + STEP_W + RUN_W) flops, 702 at the defaults
-and 972 at the wide set; no latch, no RAM.
++ 1) + (3 + VAL_W + SUM_W + STEP_W + RUN_W) flops, 671 at the defaults
+and 934 at the wide set; no latch, no RAM.
 
 * ``exp_start`` empties the recording buffer; each ``step_valid`` appends
   one entry to it (the step of an ``exp_end`` cycle first).
@@ -1187,13 +1222,15 @@ bit  source           event (one-cycle strobe)
 ===  ===============  ==============================================================
 0    VERDICT          the walker makes a non-OK verdict (the edge ``fail`` is set)
 1    BANK_ERROR       the STATUS BE bit is set: a walker BANK_ERROR or a VALIDATE
-                      PARITY or TABLE_PARITY fail
+                      PARITY or TABLE_PARITY fail (each one, also with BE already
+                      set)
 2    LIN_ALARM        ``lin_alarm`` rises (irq_ctl compares it with its value one
                       cycle earlier)
 3    PERIOD_FAIL      a period's RUN ends with a non-OK verdict
 4    OVERRUN          a period start is an overrun
 5    TRACE            trace_buf keeps a trace (FIRST_FAIL: it freezes)
-6    ERROR            cmd_rx rejects a command (the edge its error word is loaded)
+6    ERROR            cmd_rx rejects a command (the first cycle its error word is
+                      offered to res_tx, one cycle after the word is taken)
 7    VALIDATE_DONE    the validator's ``done``, pass or fail
 8    RUN_DONE         a RUN ends outside a periodic check, or a periodic check
                       ends (see "period_tmr"); ABORT included
@@ -1398,8 +1435,8 @@ driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input;
 
 No timing exception is set. Every path over the clock is pipelined in the
 RTL, never relaxed: in 2.0 the walker's response-accept path lost its bank
-read (successor prefetch), the validator's budget compare got its own stage
-(VALIDATE one cycle longer), and cmd_rx's payload registers no longer wait
+read (successor prefetch), the validator's maximum and budget compare got
+their own stages (VALIDATE two cycles longer), and cmd_rx's payload registers no longer wait
 for the command checks.
 
 Invariants

@@ -384,10 +384,11 @@ def case_errors():
     case.status()
     case.run(1)  # NO_TREE after reset
     # 0xE is READ and 0xF a page of sub-commands: E0000000 reads LIN_K, F0000000 is CLEAR_FAIL,
-    # EFFFFFFF reads ROW_ACTIVE of row 7 (RANGE); sub-opcodes 2..15 of 0xF are unknown.
+    # EFFFFFFF reads ROW_ACTIVE of row 7 (RANGE); sub-opcodes 7..15 of 0xF are unknown (2..15
+    # in 1.0).
     for word, note in ((0xE0000000, "READ LIN_K"), (0xF0000000, "CLEAR_FAIL"),
                        (0xEFFFFFFF, "READ row 7: RANGE"), (0xF8000001, "unknown sub-opcode 8"),
-                       (0xF2000000, "unknown sub-opcode 2"), (0xFF000000, "unknown sub-opcode F")):
+                       (0xF7000000, "unknown sub-opcode 7"), (0xFF000000, "unknown sub-opcode F")):
         case.cmd(word, note)
     tree = path_tree([0, 1], [3, 4, 0, 0], label=7)
     case.comment("tree into bank B, with rejected writes in between")
@@ -1736,6 +1737,10 @@ def main(argv):
         makers = WIDE_CASES
     else:
         makers = []
+    if makers:
+        # The 2.0 cases use this module's Case; at a wider set those without lin_chk.
+        from .gen_cases_v2 import V2_CASES, V2_WIDE_CASES
+        makers = makers + (V2_CASES if PARAMS == Params() else V2_WIDE_CASES)
     for make in makers + PARAM_CASES:
         case = make()
         (outdir / f"{case.name}.case").write_text(case.text())

@@ -24,13 +24,19 @@ module validator
 
   // Pipeline, one node per stage per cycle:
   //   fetch   read the node's entry from the bank (fetch_node), register it;
-  //   look-up check symbol and children, look up the children's path weights, register them;
-  //   sum     heaviest child plus own weight, store it; at the root, compare with the budget.
-  // A node's children all have larger indices, so they have left the sum stage before the node
-  // is looked up, except the node just above it, which is in the sum stage in the same cycle and
-  // whose sum is forwarded. Faults are found in the look-up stage, in pass order; only the
-  // budget check waits for the sum. A full pass gives done NODES+2 cycles after start. The symbol
-  // weights and the output alphabet are checked in the cycle of start, ahead of every node.
+  //   look-up check symbol and children, look up the stored path weight of each child;
+  //   max     the heaviest child path;
+  //   sum     own weight plus the heaviest child, store it;
+  //   budget  the root's heaviest path against the budget.
+  // A node's children all have larger indices. When a node is looked up, every child at least
+  // three above it has been summed and stored; the node just above it is in the max stage and
+  // the one two above in the sum stage, so their sums are not stored yet. The look-up flags a
+  // branch naming either, and the registered sum of the node summed in the cycle before
+  // (last_sum) stands in for it: in the max stage for the node two above, in the sum stage for
+  // the node just above. No stage chains a maximum into an add or a compare of another. Faults
+  // are found in the look-up stage, in pass order; only the budget check waits for the sum. A
+  // full pass gives done NODES+4 cycles after start. The symbol weights and the output alphabet
+  // are checked in the cycle of start, ahead of every node.
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -101,12 +107,29 @@ module validator
   logic [NRESP-1:0][1:0] lk_kind;
   logic [NRESP-1:0][VAL_W-1:0] lk_value;
 
-  // Sum stage registers.
+  // Max stage registers: each branch's stored child path (0 where none is stored or counted), and
+  // whether a branch names the node two above (in last_sum now) or the node just above (in
+  // last_sum in the sum stage).
+  logic mx_valid;
+  logic [NODE_W-1:0] mx_node;
+  logic mx_used;
+  logic [W_W-1:0] mx_weight;
+  logic [NRESP-1:0][SUM_W-1:0] mx_branch;
+  logic mx_from_last;
+  logic mx_next_from_last;
+
+  // Sum stage registers: the heaviest child path known so far, and whether a child is the node
+  // summed in the cycle before (its sum is in last_sum).
   logic sum_valid;
   logic [NODE_W-1:0] sum_node;
   logic sum_used;
   logic [W_W-1:0] sum_weight;
-  logic [NRESP-1:0][SUM_W-1:0] sum_branch;
+  logic [SUM_W-1:0] sum_max;
+  logic sum_from_last;
+  logic [SUM_W-1:0] last_sum;
+
+  // Budget stage: the root's heaviest path is in last_sum.
+  logic bud_valid;
 
   // Per-node results of the running pass; entries of nodes not yet looked up (or summed) are
   // never read, so they need no clearing between passes.
@@ -129,44 +152,83 @@ module validator
   end
 
   // ---------------------------------------------------------------- sum stage
-  logic [SUM_W-1:0] heaviest_below;
   logic [SUM_W-1:0] node_path_weight;
   logic over_budget;
 
-  // Heaviest branch by a balanced tree of pairwise maxima, log2(2^Y_W) compare levels deep
-  // rather than a chain of 2^Y_W.
+  // Both candidate sums are formed beside the compare of their addends, so the compare and the
+  // adders run side by side and only a select follows them. Cannot overflow: every path has at
+  // most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
+  logic take_last;
+  logic [SUM_W-1:0] sum_via_max;
+  logic [SUM_W-1:0] sum_via_last;
+
+  assign take_last = sum_from_last && (last_sum > sum_max);
+  assign sum_via_max = SUM_W'(sum_weight) + sum_max;
+  assign sum_via_last = SUM_W'(sum_weight) + last_sum;
+  assign node_path_weight = take_last ? sum_via_last : sum_via_max;
+
+  // ---------------------------------------------------------------- budget stage
+  assign over_budget = last_sum > ctl.budget;
+
+  // ---------------------------------------------------------------- max stage
+  logic [SUM_W-1:0] mx_max;
+
+  // Heaviest branch by a balanced tree of pairwise maxima down to two values, log2(2^Y_W)-1
+  // compare levels deep rather than a chain of 2^Y_W; the last level takes the maximum of those
+  // two and the sum of the node two above (last_sum, when a branch names it) with its three
+  // compares side by side, so last_sum enters no compare chain and no mux ahead of one.
   always_comb begin
     logic [NRESP-1:0][SUM_W-1:0] max_tree;
+    logic [SUM_W-1:0] pair_low;
+    logic [SUM_W-1:0] pair_high;
+    logic [SUM_W-1:0] from_last;
+    logic low_over_high;
+    logic low_over_last;
+    logic high_over_last;
 
-    max_tree = sum_branch;
-    for (int span = 1; span < NRESP; span = span * 2) begin
+    max_tree = mx_branch;
+    for (int span = 1; span < NRESP / 2; span = span * 2) begin
       for (int low = 0; low + span < NRESP; low = low + 2 * span) begin
         if (max_tree[low+span] > max_tree[low]) begin
           max_tree[low] = max_tree[low+span];
         end
       end
     end
-    heaviest_below = max_tree[0];
+    pair_low = max_tree[0];
+    pair_high = max_tree[NRESP/2];
+    from_last = mx_from_last ? last_sum : '0;
+    low_over_high = pair_low >= pair_high;
+    low_over_last = pair_low >= from_last;
+    high_over_last = pair_high >= from_last;
+    if (low_over_high && low_over_last) begin
+      mx_max = pair_low;
+    end else if (!low_over_high && high_over_last) begin
+      mx_max = pair_high;
+    end else begin
+      mx_max = from_last;
+    end
   end
-
-  // Cannot overflow: every path has at most NODES nodes, and SUM_W covers NODES*(2^W_W-1).
-  assign node_path_weight = SUM_W'(sum_weight) + heaviest_below;
-  assign over_budget = node_path_weight > ctl.budget;
 
   // ---------------------------------------------------------------- look-up stage
   logic [NRESP-1:0][SUM_W-1:0] lk_branch;
+  logic lk_in_sum;
+  logic lk_in_max;
   logic bad_symbol;
   logic bad_child;
 
-  // Per branch: is it a CHILD that breaks the tree rules, and the heaviest path below it (0 for
-  // LEAF, NONE and branches a sync node does not use).
+  // Per branch: is it a CHILD that breaks the tree rules, and the stored heaviest path below it
+  // (0 for LEAF, NONE, branches a sync node does not use, and a child not yet stored, which is
+  // flagged instead: in the sum stage now, or in the max stage now).
   always_comb begin
     logic [VAL_W-1:0] child;
     logic branch_checked;
     logic child_ok;
     logic child_in_sum;
+    logic child_in_max;
 
     bad_child = 1'b0;
+    lk_in_max = 1'b0;
+    lk_in_sum = 1'b0;
     lk_branch = '0;
     for (int br = 0; br < NRESP; br++) begin
       child = lk_value[br];
@@ -178,11 +240,14 @@ module validator
           && (int'(child) < NODES)
           && seen_used[child[NODE_W-1:0]];
       child_in_sum = sum_valid && (int'(child) == int'(sum_node));
+      child_in_max = mx_valid && (int'(child) == int'(mx_node));
       if (branch_checked && (lk_kind[br] == KIND_CHILD)) begin
         if (!child_ok) begin
           bad_child = 1'b1;
         end else if (child_in_sum) begin
-          lk_branch[br] = node_path_weight;
+          lk_in_sum = 1'b1;
+        end else if (child_in_max) begin
+          lk_in_max = 1'b1;
         end else begin
           lk_branch[br] = path_weight[child[NODE_W-1:0]];
         end
@@ -234,9 +299,13 @@ module validator
       lk_br_perr <= 1'b0;
       check_bank <= BANK_A;
       recheck <= 1'b0;
+      mx_valid <= 1'b0;
+      mx_node <= LAST_NODE;
+      mx_used <= 1'b0;
       sum_valid <= 1'b0;
       sum_node <= LAST_NODE;
       sum_used <= 1'b0;
+      bud_valid <= 1'b0;
       seen_used <= '0;
       result_pass <= 1'b0;
       result_reason <= VF_NONE;
@@ -280,9 +349,14 @@ module validator
           if (lk_valid) begin
             seen_used[lk_node] <= lk_used;
           end
-          sum_valid <= lk_valid;
-          sum_node  <= lk_node;
-          sum_used  <= lk_used;
+          mx_valid  <= lk_valid;
+          mx_node   <= lk_node;
+          mx_used   <= lk_used;
+          sum_valid <= mx_valid;
+          sum_node  <= mx_node;
+          sum_used  <= mx_used;
+          // Sum: the root's heaviest path goes on to the budget stage.
+          bud_valid <= root_summed;
           if (node_fault) begin
             state <= S_DONE;
             result_reason <= fault_reason;
@@ -290,10 +364,10 @@ module validator
           end else if (root_missing) begin
             state <= S_DONE;
             result_reason <= VF_NO_ROOT;
-          end else if (root_summed) begin
-            // Sum: the root's heaviest path, the last step of a pass without a fault.
+          end else if (bud_valid) begin
+            // Budget: the last step of a pass without a fault.
             state <= S_DONE;
-            result_weight <= node_path_weight;
+            result_weight <= last_sum;
             if (over_budget) begin
               result_reason <= VF_OVER_BUDGET;
             end else begin
@@ -305,23 +379,34 @@ module validator
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
+          mx_valid <= 1'b0;
           sum_valid <= 1'b0;
+          bud_valid <= 1'b0;
         end
         default: begin
           state <= S_IDLE;
           fetch_node <= LAST_NODE;
           lk_valid <= 1'b0;
+          mx_valid <= 1'b0;
           sum_valid <= 1'b0;
+          bud_valid <= 1'b0;
         end
       endcase
     end
   end
 
-  // Data registers of the sum stage and the stored path weights, written only for used nodes
-  // whose checks passed.
+  // Data registers of the max, sum and budget stages and the stored path weights, written only
+  // for used nodes whose checks passed. last_sum is read only through the from-last flags, which
+  // are set only for a used node, and only in the cycle after that node's sum.
   always_ff @(posedge clk) begin
-    sum_weight <= lk_weight;
-    sum_branch <= lk_branch;
+    mx_weight <= lk_weight;
+    mx_branch <= lk_branch;
+    mx_from_last <= lk_in_sum;
+    mx_next_from_last <= lk_in_max;
+    sum_weight <= mx_weight;
+    sum_max <= mx_max;
+    sum_from_last <= mx_next_from_last;
+    last_sum <= node_path_weight;
     if ((state == S_SCAN) && sum_valid && sum_used) begin
       path_weight[sum_node] <= node_path_weight;
     end

@@ -10,6 +10,7 @@ package tb_host_pkg;
   import tb_lin_block_pkg::*;
   import tb_lin_recon_pkg::*;
   import tb_res_monitor_pkg::*;
+  import tb_irq_check_pkg::*;
   import tb_port_checker_pkg::*;
 
   // Longest a single wait (cmd_ready, wait, drain) may take before the bench gives up, beyond
@@ -36,6 +37,7 @@ package tb_host_pkg;
     tb_res_monitor monitor;
     tb_res_order order;
     tb_port_checker port_chk;
+    tb_irq_check irq_chk;
 
     string case_path;
     string case_name;
@@ -115,6 +117,26 @@ package tb_host_pkg;
       if (token.len() > 8) fail($sformatf("'%s' is wider than 32 bits", token));
       return 32'(token.atohex());
     endfunction
+
+    function int signed_dec(string token);
+      if (token.len() > 1 && token[0] == "-") return -dec(token.substr(1, token.len() - 1));
+      return dec(token);
+    endfunction
+
+    // periodwait k d: returns at the edge that ends cycle g(k)+d-1, g(k) being the k-th period
+    // start of the check armed last (the arm strobe's cycle plus k periods), so that a cmd
+    // line after it is taken in cycle g(k)+d and strobes in g(k)+d+1.
+    task automatic period_wait(int index, int offset);
+      longint signed target_cycle;
+      int unsigned   waited;
+      if (irq_chk.period == 0) fail("periodwait: no periodic check armed");
+      target_cycle = longint'(irq_chk.arm_cycle) + longint'(index) * longint'(irq_chk.period) +
+          longint'(offset) - 64'sd1;
+      if (target_cycle < longint'(sync.cycle))
+        fail($sformatf("periodwait: cycle %0d has passed (now %0d)", target_cycle, sync.cycle));
+      waited = 0;
+      while (longint'(sync.cycle) < target_cycle) wait_until_done("periodwait", waited);
+    endtask
 
     function void need(string tokens[$], int count);
       if (tokens.size() != count)
@@ -511,6 +533,61 @@ package tb_host_pkg;
           response_cycle = sync.cycle + 1;
         end
         "upset": upset(tokens);
+        // wupset cand_value <slot> <bit> | wcopy <symbol> <bit> | ycopy <bit>: one bit of the
+        // walker's candidate or checked-copy registers flipped in the middle of the next cycle.
+        "wupset": begin
+          upset_t request;
+          request.bank  = 0;
+          request.index = 0;
+          request.slot  = 0;
+          if (tokens.size() < 3) fail("wupset needs a register and a bit");
+          case (tokens[1])
+            "cand_value": begin
+              need(tokens, 4);
+              request.array = UP_W_CAND_VALUE;
+              request.slot = dec(tokens[2]);
+              request.bit_index = dec(tokens[3]);
+              if (request.slot >= cfg.num_resp || request.bit_index >= cfg.val_w)
+                fail("wupset: slot or bit outside");
+            end
+            "wcopy": begin
+              need(tokens, 4);
+              request.array = UP_W_WCOPY;
+              request.index = dec(tokens[2]);
+              request.bit_index = dec(tokens[3]);
+              if (request.index >= cfg.num_sym || request.bit_index >= cfg.w_w)
+                fail("wupset: symbol or bit outside");
+            end
+            "ycopy": begin
+              need(tokens, 3);
+              request.array = UP_W_YCOPY;
+              request.bit_index = dec(tokens[2]);
+              if (request.bit_index >= cfg.num_resp) fail("wupset: bit outside");
+            end
+            default: fail($sformatf("wupset: unknown register '%s'", tokens[1]));
+          endcase
+          port_chk.register_upset = 1;
+          sync.upsets.push_back(request);
+        end
+        "periodwait": begin
+          need(tokens, 3);
+          period_wait(dec(tokens[1]), signed_dec(tokens[2]));
+        end
+        "per_starts": begin
+          port_chk.expected_starts.delete();
+          for (int i = 1; i < tokens.size(); i++)
+          port_chk.expected_starts.push_back(dec(tokens[i]));
+        end
+        "per_overruns": begin
+          int indices[$];
+          for (int i = 1; i < tokens.size(); i++) indices.push_back(dec(tokens[i]));
+          irq_chk.plan_overruns(indices);
+        end
+        "irq": begin
+          need(tokens, 2);
+          if (sync.pins.irq !== 1'(dec(tokens[1])))
+            fail($sformatf("irq is %0d, expected %s", sync.pins.irq, tokens[1]));
+        end
         "order": begin
           if (tokens.size() < 2) fail("order needs at least one source");
           for (int i = 1; i < tokens.size(); i++) begin
