@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Equivalence proof of one deliberate fault of tb/mutants.tsv: the row is applied to a copy of its
 # RTL file under <build>/eqy/<id>, and eqy compares the design of formal/eqy/<config>.eqy with and
-# without it. Arguments: mutant id, config name, build folder. Passes only on eqy's PASS.
+# without it. Arguments: mutant id, config name, build folder and, optionally, the table (default
+# tb/mutants.tsv; another table serves the set-up checks). Passes only on eqy's PASS.
 set -u
-id=$1 config=$2 build=$3
-row=$(awk -F'\t' -v id="$id" '$1 == id' tb/mutants.tsv)
+id=$1 config=$2 build=$3 table=${4:-tb/mutants.tsv}
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [[ -n "$row" ]] || { echo "eqy $id: no such mutant"; exit 1; }
 IFS=$'\t' read -r _ file line old new _ <<<"$row"
 work=$build/eqy/$id
