@@ -582,10 +582,10 @@ Extended reports (cmd_rx, type 1 with ``[29:28]`` = 1, READ_EXT), by item
                                          7:0 count n of the periodic RUN
 
 TRACE_HDR, TRACE_VERDICT and TRACE_ENTRY describe the *kept* trace only (see
-"trace_buf"); ``kept`` = 0 means none is held, and then every field but
-TRACE_HDR's ``mode`` and TRACE_ENTRY's ``index`` (the index asked for) is 0,
-``valid`` included. ``valid`` is also 0 for an index at or above the kept
-trace's length, and then node, ``has_y``, y and x are 0. ``seq`` counts the traces kept (modulo 4):
+"trace_buf"); ``kept`` = 0 means none is held, and then every other field is
+0 (TRACE_HDR's ``mode`` and TRACE_ENTRY's ``index`` too; STATE2 shows the
+mode) and TRACE_ENTRY's ``valid`` is 0. ``valid`` is also 0 for an index at
+or above the kept trace's length, and then node, ``has_y``, y and x are 0. ``seq`` counts the traces kept (modulo 4):
 a host that reads the header and then the entries sees the same ``seq``
 in each word, or knows that a newer trace replaced the one it was reading.
 ``status``, ``leaf`` and ``weight_sum`` are the verdict fields of the traced
@@ -788,13 +788,14 @@ checks the parity of the symbol weights and the output alphabet
 Then node 0 must be used (NO_ROOT) and h(0) must not exceed the budget
 (OVER_BUDGET). The first fault found, in the order of the pass, ends the
 pass. ``done`` follows within NODES+4 cycles of ``start`` (NODES+2 in 1.0).
-Since 2.0 the pass has five stages: fetch, look-up (the checks and the
-stored h of each child), maximum over the branches, sum, and the compare
-of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
+Since 2.0 the pass has five stages: fetch, look-up (the checks, the
+stored h of each child and the heaviest of each half of the branches), the
+last level of the maximum, sum, and the compare of h(0) with the budget. In 1.0 the maximum, the sum, its forwarding to the
 next node's look-up and the compare shared one cycle, which does not fit
-10 ns. A child whose h is not stored yet (the node one or two above, still
-in the pipeline) is flagged in the look-up and takes the sum registered in
-the cycle before, so no sum is forwarded through a maximum or an adder.
+10 ns. A child whose h is not stored yet (the node one, two or three
+above, still in the pipeline; an h is stored one cycle after its sum) is
+flagged in the look-up and takes a registered sum instead, so no sum is
+forwarded through a maximum or an adder.
 At ``done`` the validator also strobes ``set_valid`` with ``set_pass`` = pass on the bank it
 checked (see tree_bank for what a pass or a fail does to the flag). cmd_rx
 stalls commands during the pass, so no write reaches the bank under it; a
@@ -1229,8 +1230,7 @@ bit  source           event (one-cycle strobe)
 3    PERIOD_FAIL      a period's RUN ends with a non-OK verdict
 4    OVERRUN          a period start is an overrun
 5    TRACE            trace_buf keeps a trace (FIRST_FAIL: it freezes)
-6    ERROR            cmd_rx rejects a command (the first cycle its error word is
-                      offered to res_tx, one cycle after the word is taken)
+6    ERROR            cmd_rx rejects a command (the edge its error word is loaded)
 7    VALIDATE_DONE    the validator's ``done``, pass or fail
 8    RUN_DONE         a RUN ends outside a periodic check, or a periodic check
                       ends (see "period_tmr"); ABORT included
