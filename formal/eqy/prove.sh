@@ -2,11 +2,13 @@
 # Equivalence proof of one deliberate fault of tb/mutants.tsv (or, for ids ls..,
 # tb/lin_solve/mutants.tsv): the row is applied to a copy of its RTL file under <build>/eqy/<id>,
 # and eqy compares the design of formal/eqy/<config>.eqy with and without it. Arguments: mutant
-# id, config name, build folder. Passes only on eqy's PASS.
+# id, config name, build folder and, optionally, the table (another table serves the set-up
+# checks). Passes only on eqy's PASS.
 set -u
 id=$1 config=$2 build=$3
 table=tb/mutants.tsv
 [[ $id == ls* ]] && table=tb/lin_solve/mutants.tsv
+table=${4:-$table}
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [[ -n "$row" ]] || { echo "eqy $id: no such mutant"; exit 1; }
 IFS=$'\t' read -r _ file line old new _ <<<"$row"
