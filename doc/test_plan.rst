@@ -13,7 +13,10 @@ by several tests.
 Only the RTL under ``rtl/`` is measured: ``tb/coverage.vlt`` turns coverage off for the
 benches, models and checkers, and holds no other exclusion. The points that the suite does not
 reach are left in the figure, not excluded: the ``default`` arm of cmd_rx's opcode decode (all
-sixteen opcodes have an arm) and of the validator's state register (two bits, three states).
+sixteen opcodes have an arm) and of the validator's state register (two bits, three states),
+and the validator's reduction of more than four branches to four groups, which the default
+parameters (four branches) do not elaborate into logic that runs: it is exercised at the wide
+set, where coverage is not measured.
 
 Verdicts and SUMMARY
 ====================

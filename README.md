@@ -218,7 +218,37 @@ the model expects, every control output known in all 295 cycles out of reset; `m
 gatesim_rtl` passes the same bench on the RTL. The first landing's RTL had also been routed
 clean by the same settings (+3.949 ns setup slack at the slow corner).
 
-## Companion block: lin_solve
+## Second top level: twig_seq_apb
+
+twig_seq_apb (`rtl/apb/twig_seq_apb.sv`, file list `rtl/twig_seq_apb.f`) puts an AMBA APB4
+completer with a command FIFO (CMD_DEPTH, default 8) and a result FIFO (RES_DEPTH, default 16)
+in front of the unchanged core, on the same clock; the core's x/y streams, lin tap, lin_rec
+outputs, busy, fail and lin_alarm are flat ports of the wrapper, and its one registered `irq`
+merges the wrapper's own sources with the core's. The register map (offsets, access types,
+reset values, fields), the error responses (PSLVERR), the RES read and the timing diagrams are
+in [doc/twig_seq_apb.rst](doc/twig_seq_apb.rst). PREADY is always 1; PRDATA and PSLVERR come
+from registers; PPROT is ignored.
+
+- `make test` runs its bench (`tb/apb/`, `make test_apb`): an APB4 requester with random idle
+  cycles and back-to-back transfers, a bound protocol checker, a model of the register map that
+  checks every read, the core's words from the Python model. 11 tests at the defaults and at
+  four further sets (narrow and wide core parameters with FIFO depths 2/2 and 64/64, and depths
+  2/64 and 64/2 at the default core), 51 passed and 4 skipped (`err_saturate` runs at the
+  defaults only: the 16-bit counts do not depend on the parameters): the customer example and
+  the lin_chk example through the bus, a quiet RUN drained by interrupt, writes into a full CMD
+  FIFO while VALIDATE stalls the core, reads of an empty RES, every register's reset value and
+  access type, the threshold interrupt at every level, W1C beside a new event, reset in
+  operation, random traffic.
+- `make formal`: `apb_fifo` (sync_fifo at depths 2, 3 and 8: no loss, no duplication, order,
+  level and flags exact) and `apb_regs` (the completer between two FIFOs: responses only in an
+  access cycle, a refused transfer changes nothing, one push per accepted CMD write and one pop
+  per accepted RES read; with free bus inputs and with the protocol assumed), by abc pdr.
+- `make lint` and `make elab` at the defaults and at the narrow and wide sets.
+- Not run for twig_seq_apb: coverage, mutants, layout. PSTRB on reads (ignored by the spec) is
+  not driven, as the protocol requires it low; a transfer that breaks the protocol is covered
+  only by the `free` formal task.
+
+## Companion block: lin_solve (release 1.0)
 
 lin_solve ([doc/lin_solve.rst](doc/lin_solve.rst)) is its own block, top level `lin_solve`,
 usable alone or beside twig_seq on the same linear-block tap: it captures a window of T tap
@@ -229,59 +259,87 @@ detected fault, with the first contradicting sample and output). It shares no RT
 twig_seq. Parameters N (state bits, 1..16), M (1..8), L (1..8), T_MAX (1..32),
 CAPTURE_TIMEOUT.
 
-- `make test` runs lin_solve's unit benches (ls_cmd, ls_capture with ls_window, ls_eqgen,
-  ls_elim, ls_report) and its top-level bench at the defaults (N=8 M=4 L=2 T_MAX=16) and at
-  N=16 M=8 L=8 T_MAX=32: 63 tests at each set, against
-  the model `model/ls_model.py` (galois row reduction of the whole stacked system, checked in
-  pytest against exhaustive search over start states and against the lecture example of
-  "Linear automata essentially without information loss": rank 2, bits 2 and 4 of s(0) and
-  s(T) determined).
+- `make test` runs lin_solve's unit benches (ls_cmd 10 tests, ls_capture with ls_window 8,
+  ls_eqgen 4, ls_elim 6, ls_report 8) and its top-level bench (27) at the defaults (N=8 M=4
+  L=2 T_MAX=16) and at N=16 M=8 L=8 T_MAX=32: 63 tests at each set, against the model
+  `model/ls_model.py` (galois row reduction of the whole stacked system, checked in pytest
+  against exhaustive search over start states and against the lecture example of "Linear
+  automata essentially without information loss": rank 2, bits 2 and 4 of s(0) and s(T)
+  determined). The unit benches of ls_cmd, ls_capture and ls_report were written from
+  doc/lin_solve.rst without reading those units' bodies.
 - Figures (`make ls_test`, top-level bench): capture takes T samples in T cycles, none lost or
   duplicated; the SOLVE header is valid T*m+2n+4 cycles after the SOLVE word is taken
   (84 at T=16, m=4, n=8; 292 at T=32, m=8, n=16), against the T*m+2n+8 target.
-- Pre-route timing (`make ls_syn`, N=16 M=8 L=8 T_MAX=32, sky130hd, to floorplan): 22,040
-  cells, worst setup slack +6.52 ns at the slow corner, +13.08 ns at the fast one; the
-  one-cycle reduce-and-insert of ls_elim has +11.49 ns, so it is not pipelined.
-- `make coverage` (default set): lin_solve's RTL line coverage 100.0 % (274 of 274 points),
-  branch coverage 99.6 % (227 of 228), 57 of 57 cover points of
-  [doc/lin_solve_test_plan.rst](doc/lin_solve_test_plan.rst) hit; the branch point not reached
-  is named in the test plan.
-- `make formal` with lin_solve's jobs: all nine jobs PASS. lin_solve's three prove their
-  properties (doc/lin_solve.rst, "Invariants") at the default and at the widest parameters:
-  ls_cmd and ls_report by abc pdr, ls_elim by abc pdr at N=8 and k-induction at N=16. In two
-  runs on the shared machine the whole target took 2 min 20 s and 1 min 5 s; ls_elim is the
-  longest job (72 s and 32 s), ls_cmd 21 s and 5 s, ls_report 5 s and 3 s, twig_seq's six 1 to
-  9 s each. The proofs' SVA twins ran in `make ls_test` (72 passed, 0 failed).
-- `make mutants` for lin_solve's table (`tb/lin_solve/mutants.tsv`) with three rows of
-  twig_seq's: `mutants: lin_solve: 18 of 20 killed, 2 waived` in 6.5 minutes; the waived two
-  (ls16, ls17) are equivalent, proved with eqy (`formal/eqy/`). twig_seq's whole table was not
-  re-run with the two-table target (11 of its rows were, m01 to m10 and m13, all killed).
-- Not run for lin_solve: placement and routing, hold timing, a netlist simulation.
+- `make coverage` (default set): lin_solve's RTL line coverage @@LS_COV_LINE@@, branch coverage
+  @@LS_COV_BRANCH@@, @@LS_COV_POINTS@@ cover points of
+  [doc/lin_solve_test_plan.rst](doc/lin_solve_test_plan.rst) hit; the one branch not reached
+  (ls_capture's gap count in the bench's instance with CAPTURE_TIMEOUT = 1, where it cannot
+  rise without ending the capture) is named in the test plan; nothing is excluded but the
+  benches and checkers.
+- `make formal`: `ls_elim` (the pivot rows stay in reduced row-echelon form, the rank counts
+  the valid pivots, a reduced row is zero in every pivot column), `ls_cmd` (every command gets
+  exactly the one word or none the spec owes it) and `ls_report` (header first, the state words
+  in order, none dropped or changed under back-pressure), each at the defaults and at the
+  widest set: abc pdr, ls_elim at N=16 by k-induction (abc pdr had not decided its rank
+  property after 10 minutes); their SVA twins run in every simulation.
+- `make mutants`: lin_solve's own table of 20 deliberate test bugs (`tb/lin_solve/mutants.tsv`,
+  drawn with shuf, seed and commands in its header): @@LS_MUT@@; ls16 and ls17 are waived as
+  equivalent with eqy proofs (`formal/eqy/`, ls17 at reduced parameters, the reason in
+  `tb/README.rst`).
+- Layout (outside CI, `make ls_pnr NUM_CORES=3` then `make ls_pnr_report`) at the defaults and
+  50 MHz with the production constraints: 4,948 cells after synthesis, 6,355 standard cells in
+  the final layout, 44,409 um^2, 46.0 % utilisation; every net routed, 0 router DRC
+  violations; worst setup slack +6.772 ns at the slow corner and +11.418 ns at the fast one,
+  worst hold slack +0.809 ns and +0.182 ns; paths to outputs +13.625 ns at the slow corner
+  without the 0.707 ns of credit the virtual clock's 1.8 ns leaves them against the tree's
+  1.093 ns; no slew, capacitance or fanout violation. About 90 minutes of flow on the shared
+  machine.
+- Gate level (`make ls_gatesim` on that layout's final netlist, Icarus from X with the
+  sky130_fd_sc_hd models): the lecture example and two random solves (one UNIQUE, one
+  INCONSISTENT), 18 result words as the model expects, every control output known in all 644
+  cycles out of reset; `make ls_gatesim_rtl` passes the same bench on the RTL. The bench was
+  shown to fail on a wrong expected word, on the netlist and on the RTL.
+- Pre-route timing of the widest set (`make ls_syn`, N=16 M=8 L=8 T_MAX=32, to floorplan,
+  22,040 cells): at 50 MHz worst setup slack +5.91 ns at the slow corner and +12.48 ns at the
+  fast one; at 100 MHz +0.05 ns and +5.21 ns, the worst path at both clocks from cmd_data into
+  ls_cmd's matrix rows; ls_elim's one-cycle reduce-and-insert has +10.86 ns at 50 MHz and
+  +1.16 ns at 100 MHz, so it is not pipelined.
 
 ## Known issues
 
-- CI time: `make lint test elab` took about 14 minutes of the 26.5 here (a layout was running
-  beside it; about 9.5 minutes were measured without), over its ten-minute aim; the wide walker
-  bench is the longest leg. The whole `.ci/run` is within its half-hour aim.
-- The walker checks a node's stored weight and the output alphabet in the node's first cycle.
-  An upset of that weight or of the alphabet that lands after that cycle and before the same
-  node's x is taken or its response accepted is used unchecked in that step (a wrong weight
-  sum, or a wrong ILLEGAL_Y decision); it is found at the next node's check, by a VALIDATE
-  re-check of the active bank, or not at all if the experiment ends at that node. Parity sees
-  a single flipped bit per item only; a data bit flipped together with its parity bit is not
-  seen (the soak deposits such double flips and checks the outcome the stored values give).
+- CI time: @@CI_TIME_ISSUE@@
+- 100 MHz layout: @@PNR_ISSUE@@
+- The candidates formal job proves that every candidate register equals what the bank held
+  for it in its entry cycle until the response (bank upsets modelled as free bank ports), but
+  its second property, that a selected candidate whose slot fails parity ends in BANK_ERROR,
+  is vacuous there: a bad candidate can only come from an upset of the walker's own register,
+  which the job does not model. That property is checked in simulation only (the SVA twin in
+  `tb/chk/walker_chk.sv` and the walker bench's `cand_deposit` and the top-level
+  `walker_reg_upset_hand` tests, by deposit). The job runs at NODES=4, TIMEOUT_CYC=4, RUN_W=2,
+  as the walker job does.
 - The walker's bound (every experiment ends within NODES*(TIMEOUT_CYC+2) cycles) and the RUN
   of n offering n verdicts are proved at NODES=4, TIMEOUT_CYC=4, RUN_W=2 only: at the defaults
-  the bound is 8,256 cycles and abc pdr had not decided the RUN-of-n property after several
-  minutes. At the defaults the walker job proves the local properties that give the bound (the
-  node index only rises along an experiment, every experiment leaves its running states only
-  into a verdict), and the simulations check both properties at every parameter set.
-- 151 tests are skipped at the narrow and wide sets (`tb/set_skips.txt`, a reason each): most
-  are directed tests written around default widths; the random tests run at every set.
+  abc pdr had not decided the RUN-of-n property after several minutes (1.0). The RUN-of-n
+  property leaves periodic RUNs out, as an all-OK period sends no word by design. The
+  simulations check both at every parameter set.
+- Parity covers what is stored in the banks and what the walker copies from them (candidates,
+  weight and alphabet copies, the current node's header). The walker's control state and its
+  decision bits (`in_range`, `over`) are not covered, like every other control register. A
+  data bit flipped together with its parity bit is not seen (the soak deposits such double
+  flips and checks the outcome the stored values give).
+- @@SKIPS@@ tests are skipped at the narrow and wide sets (`tb/set_skips.txt`, a reason each):
+  most are directed tests written around default widths; the random tests run at every set.
   Coverage is measured at the default set only.
 - The soak's stimulus stays out of the windows where the pins leave a cycle-level outcome open
-  (listed in `tb/README.rst`, "Command soak"), and out of three windows where reused top-level
-  bench pieces were wrong (since fixed, the avoidance is still in the soak).
+  (listed in `tb/README.rst`, "Command soak"). Of the 2.0 commands its random streams include
+  trace modes, irq mask and clear, SET_PERIOD and periodic RUNs with ABORT; they do not include
+  stop on fail, periods short enough for an overrun, SET_PERIOD during a check, or READ_EXT of
+  the trace, the interrupt or STATE2 (the top-level cases do).
+- The top-level bench does not read back a trace after a BANK_ERROR made in a response's cycle
+  (a candidate parity fault); the walker bench checks that step record on the trace port.
+- ls_cmd's `reset_mid` needs a reset during a solve from its random stream; at its seed it
+  gets one in 6,000 commands (none in 3,000 once the checkers' added state moved the stream),
+  so a change of the bench's random draws can starve it again.
 - The lecture's synchronizing example does not hold for its own Table 1.1 as printed: beta beta
   alpha beta beta (weight 9) also synchronizes {1,2,3}, and exhaustive search confirms 9 as the
   minimum. `model/tests/test_trees.py` checks the lecture's sequence and weight 27 and the true
@@ -290,18 +348,12 @@ CAPTURE_TIMEOUT.
   weights: 2, 4, 1 for the homing and diagnostic trees (the lecture's 10, 20, 5 divided by 5,
   which keeps the same sequences) and 1, 2, 15 for the synchronizing tree (the lecture's
   w(gamma) = 20 does not fit), so its verdicts carry weight 22 (lecture's sequence) and 9.
-- The response-accept path (y_data through the branch selection and the child's lookup into
-  the walker's branch-table copy) is the worst setup path and grew with the release: its
-  arrival at the slow corner is 19.52 ns after routing against 17.42 ns for the first
-  landing's RTL, although the parity checks were placed off it; the cause is not pinned down
-  (the child-index net fans out to 35 and then 83 loads). Its +1.978 ns slack includes about
-  1.8 ns of clock-tree insertion delay at the capturing flop, as the input delay is taken
-  from the ideal clock edge; without that credit the margin would be about +0.17 ns.
-- The routed layout has 15 pins over their maximum slew (by at most 0.15 ns over 1.5 ns) and 3
-  over their maximum capacitance; timing is met at both corners with them, and `make
-  pnr_report` lists but does not fail on them.
 - The top-level bench uses SystemVerilog classes and probes internal streams, so it cannot run
   on the netlist; the plain gate-level bench `tb/gate` plays one case (customer example and the
-  lin_chk example), and does not exercise READ, quiet RUN, parity or LIN_TEST on the netlist.
-- Repeated code remains: the walker bench has long runs of same-shape checks, and the formal
-  environments repeat the port lists and interface instances of the benches they mirror.
+  lin_chk example) and checks `irq` only at its reset value; READ, quiet RUN, parity, LIN_TEST,
+  the trace, the interrupt and the periodic check are not exercised on a netlist.
+- `make pnr_report` prints the clock's arrival at the worst setup endpoint, not the tree's
+  largest insertion delay, when it compares the tree with the virtual clock's 1.8 ns.
+- Repeated code remains: the walker bench has long runs of same-shape checks, the formal
+  environments repeat the port lists and interface instances of the benches they mirror, and
+  syn/twig_seq.sdc and syn/lin_solve/lin_solve.sdc are the same constraints for two blocks.
