@@ -162,6 +162,10 @@ move with the machine's load; figures of cycles do not).
   and had at the next), over its ten-minute aim: the wide walker bench alone runs about 17
   minutes, one test after another. The whole run is over its half-hour aim; see the known
   issues.
+- The same `.ci/run` on a fresh clone, held to two cores (`taskset -c 0,1`), as a later machine
+  may have only two: passes in 72 minutes 30 seconds (started on the release tree before the
+  last documentation commits), under the 100-minute limit for two cores, so CI runs every leg
+  and there is no extended target.
 - `make lint`: clean at every parameter set for twig_seq, twig_seq_apb and lin_solve.
   `make elab`: no latch, loop, undriven or multiply driven net at any set.
 - `make test`: 628 passed, 0 failed, 166 skipped, 0 known failing. That is the model's
@@ -345,7 +349,11 @@ CAPTURE_TIMEOUT.
 
 ## Known issues
 
-- CI time: @@CI_TIME_ISSUE@@
+- CI time: `make lint test elab` takes 28 to 37 minutes here against its ten-minute aim, and
+  the whole `.ci/run` 53.5 minutes on six cores (72.5 on two, within the 100-minute limit)
+  against its half-hour aim. The longest leg is the wide walker bench (about 17 minutes, its
+  tests one after another); twig_seq_apb's bench, the new units' benches, lin_solve's unit
+  benches and both mutation tables grew the rest.
 - 100 MHz: missed after two layout attempts (above): the best figure is -0.238 ns after
   clock-tree synthesis (attempt 1, an earlier RTL) and -0.310 ns after global routing on the
   release RTL, the walker's entry-cycle chain from `cur_node` through the main port and a
