@@ -47,6 +47,11 @@ Release 2.0 adds:
 Every 1.0 command, word and cycle figure stays valid unless the spec's 2.0 text changes it
 (sub-opcodes 2 to 6 of opcode 0xF are now defined; VALIDATE takes two cycles more).
 
+Release 2.0's functions, the spec's version 2.0 and their tests are in, and CI runs lint,
+test, elab, coverage, formal and mutants on them. Its layout closure is not done: the 100 MHz
+target was missed after two layout attempts, and no routed layout of the 2.0 RTL exists at
+either clock (figures and the path in "What has been run" and the known issues).
+
 ## Repository
 
 | path | contents |
