@@ -147,6 +147,22 @@ module apb_regs
   assign thresh_value = pwdata[LEVEL_FIELD_W-1:0];
   assign thresh_in_range = (thresh_value != '0) && (thresh_value <= THRESH_MAX);
 
+  // The word of each read-only register; the decode below answers all of them alike.
+  logic [APB_DATA_W-1:0] ro_word;
+
+  always_comb begin
+    unique case (reg_idx)
+      REG_ID: ro_word = id_word;
+      REG_PARAMS0: ro_word = params0_word;
+      REG_PARAMS1: ro_word = params1_word;
+      REG_PARAMS2: ro_word = params2_word;
+      REG_PARAMS3: ro_word = params3_word;
+      REG_FIFO_STATUS: ro_word = fifo_status_word;
+      REG_ERR_COUNT: ro_word = err_count_word;
+      default: ro_word = core_status_word;
+    endcase
+  end
+
   always_comb begin
     rd_word = '0;
     decode_err = 1'b0;
@@ -155,25 +171,10 @@ module apb_regs
       decode_err = 1'b1;
     end else begin
       case (reg_idx)
-        REG_ID: begin
+        REG_ID, REG_PARAMS0, REG_PARAMS1, REG_PARAMS2, REG_PARAMS3, REG_FIFO_STATUS,
+            REG_ERR_COUNT, REG_CORE_STATUS: begin
           decode_err = pwrite;
-          rd_word = pwrite ? '0 : id_word;
-        end
-        REG_PARAMS0: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : params0_word;
-        end
-        REG_PARAMS1: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : params1_word;
-        end
-        REG_PARAMS2: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : params2_word;
-        end
-        REG_PARAMS3: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : params3_word;
+          rd_word = pwrite ? '0 : ro_word;
         end
         REG_CMD: begin
           if (!pwrite || pstrb != '1) begin
@@ -195,18 +196,6 @@ module apb_regs
             rd_word   = res_q.pop_data;
             decode_op = OP_RES_POP;
           end
-        end
-        REG_FIFO_STATUS: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : fifo_status_word;
-        end
-        REG_ERR_COUNT: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : err_count_word;
-        end
-        REG_CORE_STATUS: begin
-          decode_err = pwrite;
-          rd_word = pwrite ? '0 : core_status_word;
         end
         REG_IRQ_STATUS: begin
           if (!pwrite) begin
