@@ -804,6 +804,46 @@ in every simulation. The ls_cmd proof shows that the owed word is offered
 and held; that it is then taken depends on ls_report, whose proof shows that
 nothing waits while res is empty.
 
+Clock and constraints
+=====================
+
+lin_solve is timed at 50 MHz (20 ns) at the slow corner (ss, 100 C,
+1.60 V) and the fast corner (ff, -40 C, 1.95 V) of sky130hd.
+``syn/lin_solve/lin_solve.sdc`` holds twig_seq's production constraint set,
+with the same figures:
+
+==========================  ==================  ==========================================
+constraint                  value               why
+==========================  ==================  ==========================================
+clock                       20 ns (other        the release clock
+                            periods by
+                            CLOCK_PERIOD_NS)
+setup / hold uncertainty    3 % of the period,  jitter and on-chip variation the flow's
+                            0.1 ns              corner analysis does not model
+clock transition            0.15 ns             edge rate before the clock tree exists
+input delay, latest         20 % of the period  the SoC's share of each I/O cycle (setup)
+input delay, earliest       0 ns                an SoC flop may change an input as soon
+                                                as its clock edge arrives (hold)
+output delay, setup         20 % of the period  the SoC's share of each I/O cycle
+output delay, hold          0 ns                each output may feed an SoC flop
+                                                directly; its hold time is within the
+                                                hold uncertainty
+virtual I/O clock           source latency      the SoC's flops hang on a tree whose
+                            early 0.9 ns,       insertion is about 1.8 ns at the slow
+                            late 1.8 ns         corner and half that at the fast one: no
+                                                I/O path gains the on-chip tree's delay
+                                                as credit at either corner
+driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input; about
+                            buf_2; 0.02 pF      four gate inputs and wire on each output
+==========================  ==================  ==========================================
+
+The early latency times the launch of an input and the capture of an output
+for hold, and the capture of an output for setup; the late latency times the
+launch of an input for setup and the capture of an output for hold. Both
+corners are analysed with the whole span. The flow repairs hold at both
+corners against the minimum figures (``syn/lin_solve/config.mk``,
+HOLD_SLACK_MARGIN 0.05 ns). No timing exception is set.
+
 Synthesis check
 ===============
 

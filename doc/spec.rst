@@ -1431,13 +1431,29 @@ clock                       10 ns (20 ns by     the release target; the floor is
 setup / hold uncertainty    3 % of the period,  jitter and on-chip variation the flow's
                             0.1 ns              corner analysis does not model
 clock transition            0.15 ns             edge rate before the clock tree exists
-input / output delay        20 % of the period  the SoC's share of each I/O cycle
+input delay, latest         20 % of the period  the SoC's share of each I/O cycle (setup)
+input delay, earliest       0 ns                an SoC flop may change an input as soon
+                                                as its clock edge arrives (hold)
+output delay, setup         20 % of the period  the SoC's share of each I/O cycle
+output delay, hold          0 ns                each output may feed an SoC flop
+                                                directly; its hold time is within the
+                                                hold uncertainty
 virtual I/O clock           source latency      the SoC's flops hang on a tree as deep as
-                            1.8 ns              ours: no I/O path gains the on-chip
-                                                tree's insertion delay as credit
+                            early 0.9 ns,       ours, whose insertion is about 1.8 ns at
+                            late 1.8 ns         the slow corner and half that at the fast
+                                                one: no I/O path gains the on-chip tree's
+                                                delay as credit at either corner
 driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input; about
                             buf_2; 0.02 pF      four gate inputs and wire on each output
 ==========================  ==================  ==========================================
+
+The virtual clock's early latency times the launch of an input and the
+capture of an output for hold, and the capture of an output for setup; its
+late latency times the launch of an input for setup and the capture of an
+output for hold. Both corners are analysed with the whole span, so the
+figures hold wherever the SoC's tree lies between them. The flow repairs
+hold at both corners against these minimum figures (``syn/config.mk``,
+HOLD_SLACK_MARGIN 0.05 ns).
 
 No timing exception is set. Every path over the clock is pipelined in the
 RTL, never relaxed: in 2.0 the walker's response-accept path lost its bank

@@ -15,6 +15,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORE_UTILIZATION = 40
 export CORNERS = slow fast
+# Hold is repaired at both corners against the minimum I/O delays of the SDC, with a small overfix
+# for the extraction after detailed routing.
+export HOLD_SLACK_MARGIN = 0.05
 # The sky130hd cell library's corner files, from the kit installed under PDK_ROOT.
 HD_LIB_DIR := $(firstword $(wildcard $(PDK_ROOT)/*/libs.ref/sky130_fd_sc_hd/lib))
 export SLOW_LIB_FILES = $(HD_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib
