@@ -646,11 +646,13 @@ reason  error              command
 3       ACTIVE_BANK        CLEAR, SET_WEIGHT, SET_YALPHA, WR_NODE or
                            WR_BRANCH naming the active bank
 4       NOT_VALIDATED      SWAP while the shadow bank is not validated
-5       BUSY               RUN while a RUN is in progress
+5       BUSY               RUN while a RUN is in progress (also in the
+                           cycle after a RUN word)
 6       NO_TREE            RUN while the active bank is not validated
 7       NOT_ARMED          LIN_TEST while lin_chk is disarmed (k = 0)
 8       PERIODIC           RUN (periodic or not) while a periodic check
-                           is active (2.0)
+                           is active (also in the cycle after a periodic
+                           RUN word) (2.0)
 ======  =================  ==============================================
 
 Checks are made in this order and the first that fails names the reason:
