@@ -308,7 +308,8 @@ item  name             answers
 5     PER_DONE         period RUNs ended since reset (saturating, 24 bits)
 6     PER_FAILED       period RUNs that had a non-OK verdict (saturating)
 7     PER_OVERRUN      period starts that found the previous RUN still going
-                       or not yet started (saturating)
+                       or not yet started, or that met an ABORT strobe
+                       (saturating)
 8     STATE2           periodic check active, start pending, stop flag and
                        count; trace mode, kept, frozen and recording
 ====  ===============  ======================================================
@@ -697,6 +698,9 @@ failing period of a periodic check       its non-OK verdicts and SUMMARY,     ne
                                          ``fail``, irq PERIOD_FAIL            scheduled
 period start while the previous RUN      overrun counted, irq OVERRUN; the    RUNs never
 still runs (or has not started)          RUN starts when the previous ends    overlap
+                                         (a period start that meets an
+                                         ABORT strobe counts too; no RUN
+                                         follows it)
 tree fault found by VALIDATE (shadow)    fail report, flag cleared, BE set    not affected
                                          for PARITY and TABLE_PARITY
 fault found by a re-check of the active  fail report, flag cleared, BE set    repeats not yet
