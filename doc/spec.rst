@@ -1161,8 +1161,9 @@ counters: periods done, periods failed, overruns.
   that finds one pending is an overrun too.
 * Pending start: in any cycle with ``pending``, ``run_idle`` and no ABORT,
   ``start`` is driven and ``pending`` clears. RUNs therefore never overlap:
-  the delayed RUN begins in the cycle the previous one has ended (its last
-  word taken), and the period grid is not moved.
+  the delayed RUN begins in the cycle after the previous one ends (after its
+  last word is taken, or after the cycle its last OK verdict would have been
+  offered in), and the period grid is not moved.
 * RUN end (``run_end`` with ``per_run``): periods done + 1; with
   ``run_failed`` periods failed + 1 and irq PERIOD_FAIL. The check ends
   (``active`` and ``pending`` clear) when the RUN was ``run_cut``, or failed
@@ -1180,12 +1181,12 @@ A period in which every experiment ends OK sends no word. The walker's
 
 ::
 
-  cycle      | e+1 |      ...      |e+1+P|     ...     |e+1+2P| ... |  r  | r+1 |
-  arm/start  |‾‾‾‾‾|               |‾‾‾‾‾|             |      |     |‾‾‾‾‾|       (start in r: pending)
-  walker     | RUN 1 (all OK) | idle | RUN 2 (fails, slow target) ......... |  RUN 3
-  res        |                       |          verdicts ... SUMMARY   |
-  overrun    |                                     |‾‾‾‾‾|                  at e+1+2P
-  PER_FAIL   |                                                     |‾‾‾‾‾|  RUN 2's end
+  cycle      | e+1 |      ...      |e+1+P|     ...     |e+1+2P| ... | r-1 |  r  | r+1 |
+  arm/start  |‾‾‾‾‾|               |‾‾‾‾‾|             |      |     |     |‾‾‾‾‾|       (start in r: pending)
+  walker     | RUN 1 (all OK) |idle| RUN 2 (fails, slow target) ......... | RUN 3
+  res        |                     |          verdicts ... SUMMARY        |
+  overrun    |                                         |‾‾‾‾‾‾|  at e+1+2P
+  PER_FAIL   |                                                      |‾‾‾‾‾|  RUN 2's end: SUMMARY taken in r-1
 
 trace_buf
 ---------

@@ -209,7 +209,7 @@ Figures, printed by the tests named:
   test `first_cycle`).
 - Periodic check (`make test_top`, cases `periodic_*`): every period's RUN starts exactly P
   cycles after the previous one (P = 80 to 381 in the cases); a delayed RUN after an overrun
-  starts in the cycle the previous RUN ends, as the model's schedule predicts.
+  starts in the cycle after the previous RUN ends, as the model's schedule predicts.
 - lin_chk (`make test_top`, case `lin_setlin`; `make test_lin_chk`): with samples every cycle
   a mismatch is flagged k cycles after the sample carrying the faulty input, for k = 1..4
   (target k+1); after every SET_LIN commit exactly k-1 records are unchecked.
