@@ -430,6 +430,11 @@ effect at the end of cycle e+1: lin samples taken up to cycle e+1 belong to
 the old configuration, the first sample of the new one is taken in cycle
 e+2 or later, and ``cmd_ready`` is high again in cycle e+2.
 
+With res free and no other source waiting, an error word is valid on res in
+cycle e+2, a STATUS or READ_EXT report or a READ of LIN_K, BUDGET or a row
+in e+3, and a READ of a bank item in e+4 (through the validator's read
+port); a VALIDATE report follows the pass.
+
 Customer example, encoded
 -------------------------
 
