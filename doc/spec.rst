@@ -1168,7 +1168,8 @@ counters: periods done, periods failed, overruns.
   ``start`` is driven and ``pending`` clears. RUNs therefore never overlap:
   the delayed RUN begins in the cycle after the previous one ends (after its
   last word is taken, or after the cycle its last OK verdict would have been
-  offered in), and the period grid is not moved.
+  offered in), and the period grid is not moved. A period start in the cycle
+  a pending start is driven counts as an overrun and leaves a start pending.
 * RUN end (``run_end`` with ``per_run``): periods done + 1; with
   ``run_failed`` periods failed + 1 and irq PERIOD_FAIL. The check ends
   (``active`` and ``pending`` clear) when the RUN was ``run_cut``, or failed
