@@ -311,7 +311,9 @@ item  name             answers
                        or not yet started, or that met an ABORT strobe
                        (saturating)
 8     STATE2           periodic check active, start pending, stop flag and
-                       count; trace mode, kept, frozen and recording
+                       count; trace mode, kept, frozen and recording; stop
+                       on fail and count keep the last check's values while
+                       no check is active (0 after reset)
 ====  ===============  ======================================================
 
 READ items (``[23:21]``) and the fields each uses:
