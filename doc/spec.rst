@@ -1052,7 +1052,9 @@ in cycle c+1 if a RUN is in progress after the edge ending cycle c, or
 strobe at a ``run_end`` after which the check is over (``run_cut``, or a
 failed RUN with stop on fail; ``active`` falls at that edge). So ``busy``
 falls in the cycle after the check's last word is taken, whichever way the
-check ends, as after any RUN.
+check ends, as after any RUN (a cycle later when an ABORT strobe in that
+cycle is what ends the check: ``active`` was high in it and ``ends`` was
+not raised).
 
 Trace port. The walker reports to trace_buf (``walk_trace_if``), from
 registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
