@@ -308,9 +308,12 @@ item  name             answers
 5     PER_DONE         period RUNs ended since reset (saturating, 24 bits)
 6     PER_FAILED       period RUNs that had a non-OK verdict (saturating)
 7     PER_OVERRUN      period starts that found the previous RUN still going
-                       or not yet started (saturating)
+                       or not yet started, or that met an ABORT strobe
+                       (saturating)
 8     STATE2           periodic check active, start pending, stop flag and
-                       count; trace mode, kept, frozen and recording
+                       count; trace mode, kept, frozen and recording; stop
+                       on fail and count keep the last check's values while
+                       no check is active (0 after reset)
 ====  ===============  ======================================================
 
 READ items (``[23:21]``) and the fields each uses:
@@ -428,6 +431,11 @@ report held by lin_chk and no first mismatch in cycle e+1 the commit takes
 effect at the end of cycle e+1: lin samples taken up to cycle e+1 belong to
 the old configuration, the first sample of the new one is taken in cycle
 e+2 or later, and ``cmd_ready`` is high again in cycle e+2.
+
+With res free and no other source waiting, an error word is valid on res in
+cycle e+2, a STATUS or READ_EXT report or a READ of LIN_K, BUDGET or a row
+in e+3, and a READ of a bank item in e+4 (through the validator's read
+port); a VALIDATE report follows the pass.
 
 Customer example, encoded
 -------------------------
@@ -646,11 +654,13 @@ reason  error              command
 3       ACTIVE_BANK        CLEAR, SET_WEIGHT, SET_YALPHA, WR_NODE or
                            WR_BRANCH naming the active bank
 4       NOT_VALIDATED      SWAP while the shadow bank is not validated
-5       BUSY               RUN while a RUN is in progress
+5       BUSY               RUN while a RUN is in progress (also in the
+                           cycle after a RUN word)
 6       NO_TREE            RUN while the active bank is not validated
 7       NOT_ARMED          LIN_TEST while lin_chk is disarmed (k = 0)
 8       PERIODIC           RUN (periodic or not) while a periodic check
-                           is active (2.0)
+                           is active (also in the cycle after a periodic
+                           RUN word) (2.0)
 ======  =================  ==============================================
 
 Checks are made in this order and the first that fails names the reason:
@@ -695,6 +705,9 @@ failing period of a periodic check       its non-OK verdicts and SUMMARY,     ne
                                          ``fail``, irq PERIOD_FAIL            scheduled
 period start while the previous RUN      overrun counted, irq OVERRUN; the    RUNs never
 still runs (or has not started)          RUN starts when the previous ends    overlap
+                                         (a period start that meets an
+                                         ABORT strobe counts too; no RUN
+                                         follows it)
 tree fault found by VALIDATE (shadow)    fail report, flag cleared, BE set    not affected
                                          for PARITY and TABLE_PARITY
 fault found by a re-check of the active  fail report, flag cleared, BE set    repeats not yet
@@ -1039,7 +1052,9 @@ in cycle c+1 if a RUN is in progress after the edge ending cycle c, or
 strobe at a ``run_end`` after which the check is over (``run_cut``, or a
 failed RUN with stop on fail; ``active`` falls at that edge). So ``busy``
 falls in the cycle after the check's last word is taken, whichever way the
-check ends, as after any RUN.
+check ends, as after any RUN (a cycle later when an ABORT strobe in that
+cycle is what ends the check: ``active`` was high in it and ``ends`` was
+not raised).
 
 Trace port. The walker reports to trace_buf (``walk_trace_if``), from
 registers, each one a one-cycle strobe: ``exp_start`` in the first cycle of
@@ -1155,8 +1170,10 @@ counters: periods done, periods failed, overruns.
   that finds one pending is an overrun too.
 * Pending start: in any cycle with ``pending``, ``run_idle`` and no ABORT,
   ``start`` is driven and ``pending`` clears. RUNs therefore never overlap:
-  the delayed RUN begins in the cycle the previous one has ended (its last
-  word taken), and the period grid is not moved.
+  the delayed RUN begins in the cycle after the previous one ends (after its
+  last word is taken, or after the cycle its last OK verdict would have been
+  offered in), and the period grid is not moved. A period start in the cycle
+  a pending start is driven counts as an overrun and leaves a start pending.
 * RUN end (``run_end`` with ``per_run``): periods done + 1; with
   ``run_failed`` periods failed + 1 and irq PERIOD_FAIL. The check ends
   (``active`` and ``pending`` clear) when the RUN was ``run_cut``, or failed
@@ -1174,12 +1191,12 @@ A period in which every experiment ends OK sends no word. The walker's
 
 ::
 
-  cycle      | e+1 |      ...      |e+1+P|     ...     |e+1+2P| ... |  r  | r+1 |
-  arm/start  |‾‾‾‾‾|               |‾‾‾‾‾|             |      |     |‾‾‾‾‾|       (start in r: pending)
-  walker     | RUN 1 (all OK) | idle | RUN 2 (fails, slow target) ......... |  RUN 3
-  res        |                       |          verdicts ... SUMMARY   |
-  overrun    |                                     |‾‾‾‾‾|                  at e+1+2P
-  PER_FAIL   |                                                     |‾‾‾‾‾|  RUN 2's end
+  cycle      | e+1 |      ...      |e+1+P|     ...     |e+1+2P| ... | r-1 |  r  | r+1 |
+  arm/start  |‾‾‾‾‾|               |‾‾‾‾‾|             |      |     |     |‾‾‾‾‾|       (start in r: pending)
+  walker     | RUN 1 (all OK) |idle| RUN 2 (fails, slow target) ......... | RUN 3
+  res        |                     |          verdicts ... SUMMARY        |
+  overrun    |                                         |‾‾‾‾‾‾|  at e+1+2P
+  PER_FAIL   |                                                      |‾‾‾‾‾|  RUN 2's end: SUMMARY taken in r-1
 
 trace_buf
 ---------
