@@ -13,7 +13,7 @@ UNITS := walker tree_bank validator cmd_rx res_tx lin_chk period_tmr trace_buf i
 TBS := $(UNITS) top
 RTL_FILES := $(shell cat rtl/twig_seq.f)
 CHK_FILES := $(shell cat tb/chk/chk.f)
-SV_SOURCES := $(shell find rtl tb -name '*.sv' | sort)
+SV_SOURCES := $(shell find rtl tb formal -name '*.sv' | sort)
 
 # Random initial state: every flop and undriven variable starts from a seeded random value.
 # A bench's test program becomes one C++ coroutine; unrolling its loops less and compiling it
@@ -94,7 +94,10 @@ lint: ls_lint
 	  -f rtl/twig_seq.f --top-module twig_seq &&) true
 	$(foreach s,$(TS_SETS),$(SLANG) --quiet -Werror $(addprefix -G ,$(TS_PARAMS_$(s))) \
 	  -f rtl/twig_seq.f --top twig_seq &&) true
-	$(VERIBLE_FORMAT) --inplace --verify $(SV_SOURCES)
+	@mkdir -p $(BUILD)
+	@# Verible exits 0 on a file it cannot parse and only prints the syntax error: any message fails.
+	$(VERIBLE_FORMAT) --inplace --verify $(SV_SOURCES) 2>$(BUILD)/verible.log; rc=$$?; cat $(BUILD)/verible.log; \
+	  [ $$rc -eq 0 ] && ! test -s $(BUILD)/verible.log || { echo "lint: Verible's format check failed or could not parse a file"; exit 1; }
 
 # lin_solve at both parameter sets; Verible above already covers its files.
 ls_lint:
