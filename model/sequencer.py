@@ -625,9 +625,9 @@ class Sequencer:
             return enc.ext_value(item, self.per_overruns)
         if self.busy:
             raise ValueError("STATE2 during a RUN depends on timing; drain first")
-        return enc.ext_state2(self.per_active, False, self.per_active and self.per_stop,
-                              trace.mode, trace.kept is not None, trace.frozen, False,
-                              self.per_count if self.per_active else 0)
+        # Stop on fail and count are the last check's while no check is active (0 after reset).
+        return enc.ext_state2(self.per_active, False, self.per_stop, trace.mode,
+                              trace.kept is not None, trace.frozen, False, self.per_count)
 
     def _swap_at_boundary(self):
         """SWAP while a RUN goes on: the running experiment ends on the old bank, the pointer

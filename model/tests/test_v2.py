@@ -286,6 +286,27 @@ def test_periodic_ok_periods_send_nothing_and_abort_ends_with_summary():
     assert not seq.irq_status & (1 << enc.IRQ_PERIOD_FAIL)
 
 
+def test_state2_keeps_the_last_checks_stop_and_count():
+    seq = loaded()
+    state2 = enc.read_ext(enc.XI_STATE2)
+    assert seq.command(state2) == [enc.ext_state2()]  # after reset: 0
+    periodic(seq, count=3, stop=True)
+    seq.drain()
+    assert seq.command(state2) == [enc.ext_state2(True, stop=True, count=3)]
+    seq.command(enc.abort())
+    assert not seq.per_active
+    # No check active: stop on fail and count keep the last check's values.
+    assert seq.command(state2) == [enc.ext_state2(stop=True, count=3)]
+    run(seq, 2)  # a RUN that is not periodic leaves them
+    assert seq.command(state2) == [enc.ext_state2(stop=True, count=3)]
+    periodic(seq, count=1)
+    seq.drain()
+    seq.command(enc.abort())
+    assert seq.command(state2) == [enc.ext_state2(count=1)]
+    seq.reset()
+    assert seq.command(state2) == [enc.ext_state2()]
+
+
 def test_periodic_failing_period_and_stop():
     seq = loaded()
     periodic(seq)
