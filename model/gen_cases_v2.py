@@ -42,6 +42,9 @@ class Periodic:
         self.arm_stop = stop
 
     def plan(self, starts, overruns=()):
+        """The bench's per_starts and per_overruns: each RUN's start strobe (the arm's run_start,
+        then period_tmr's start) in cycles from the arm strobe, as periodic.schedule gives them,
+        and the period starts that are overruns."""
         self.case.raw("per_starts " + " ".join(str(s) for s in starts))
         self.case.raw("per_overruns " + " ".join(str(k) for k in overruns))
 

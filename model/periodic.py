@@ -2,15 +2,19 @@
 the walker's periodic RUNs), in cycles, against always-ready peers and res.
 
 Cycle 0 is the arm strobe's cycle (the RUN word with the periodic bit taken in cycle -1): the
-first RUN starts then, and period k starts in cycle k*P. A RUN started in cycle s (the walker's
-IDLE cycle that sees run_start or start) has its first x valid in s+1. From the walker's
-timing: a step of a target answering `latency` cycles after it takes x lasts latency+1 cycles;
-an experiment of L steps that ends at a node it entered makes its verdict valid (or, OK in a
-quiet RUN, would have) in s + L*(latency+1) + 1, one CHECK cycle later for BUDGET or NO_MATCH
-at an unused child, and s + (L-1)*(latency+1) + 1 + TIMEOUT_CYC for a TIMEOUT of the L-th
-response. The next repeat starts in the cycle after that. The RUN's end: a word-less end or a
-SUMMARY in place of the last OK verdict leaves the walker run_idle in the cycle after the
-verdict's; a last non-OK verdict is followed by the SUMMARY one cycle later."""
+first RUN starts then, and period k starts in cycle k*P. A RUN's start s is the cycle of its
+start strobe (run_start, or period_tmr's start: the walker's IDLE cycle that sees it), which is
+what the schedule gives. The cycle of the strobe starts the first experiment, whose x is valid in
+s+1, or is no boundary (walker, "RUN bookkeeping"): with a swap pending in s the first experiment
+starts in s+1 (x in s+2), and a RUN that finds the bank not validated is cancelled at s+1 and
+offers its SUMMARY (completed 0) in s+2. From the walker's timing: a step of a target answering
+`latency` cycles after it takes x lasts latency+1 cycles; an experiment of L steps that ends at
+a node it entered makes its verdict valid (or, OK in a quiet RUN, would have) L*(latency+1) + 1
+cycles after its own start, one CHECK cycle later for BUDGET or NO_MATCH at an unused child, and
+(L-1)*(latency+1) + 1 + TIMEOUT_CYC after it for a TIMEOUT of the L-th response. The next repeat
+starts in the cycle after that. The RUN's end: a word-less end or a SUMMARY in place of the last
+OK verdict leaves the walker run_idle in the cycle after the verdict's; a last non-OK verdict is
+followed by the SUMMARY one cycle later."""
 
 from dataclasses import dataclass, field
 
@@ -37,10 +41,16 @@ def verdict_offset(exp, latency, timeout_cyc):
     return exp.steps * step + 1 + (1 if exp.ending == CHECKED else 0)
 
 
-def run_span(experiments, latency=1, timeout_cyc=256, sends_summary=False):
-    """Cycles from a RUN's start to the first cycle the walker is run_idle again, and the
-    offsets at which each experiment starts."""
-    starts, start = [], 0
+def run_span(experiments, latency=1, timeout_cyc=256, sends_summary=False,
+             swap_at_start=False):
+    """Cycles from a RUN's start strobe to the first cycle the walker is run_idle again, and the
+    offsets at which each experiment starts. With swap_at_start a swap is pending in the strobe's
+    cycle: the first experiment starts one cycle later. No experiments: the RUN found the bank
+    not validated, was cancelled at its first boundary (s+1) and its SUMMARY, offered and taken
+    in s+2, ends it."""
+    if not experiments:
+        return 3, []
+    starts, start = [], 1 if swap_at_start else 0
     for i, exp in enumerate(experiments):
         starts.append(start)
         verdict = start + verdict_offset(exp, latency, timeout_cyc)
@@ -51,7 +61,6 @@ def run_span(experiments, latency=1, timeout_cyc=256, sends_summary=False):
         if sends_summary and exp.status != enc.OK:
             end += 1  # the SUMMARY follows the last verdict word
         return end, starts
-    raise ValueError("a RUN has at least one experiment")
 
 
 @dataclass

@@ -244,6 +244,28 @@ def test_run_span_by_hand():
     assert run_span([Experiment(2, enc.TIMEOUT, TIMED_OUT)], timeout_cyc=256) == (260, [0])
 
 
+def test_run_span_start_that_begins_no_experiment_at_once():
+    two = Experiment(2)
+    # A swap pending in the start strobe's cycle: the first experiment starts one cycle later.
+    assert run_span([two], swap_at_start=True) == (7, [1])
+    assert run_span([two, two], swap_at_start=True) == (13, [1, 7])
+    # The bank not validated: cancelled at s+1, the SUMMARY offered and taken in s+2.
+    assert run_span([]) == (3, [])
+
+
+def test_schedule_of_starts_whose_first_experiment_is_late():
+    # A period start on a bank that lost its validation: the start is a start all the same.
+    out = schedule(200, [6, run_span([])[0]], 200)
+    assert out.starts == [0, 200] and out.overruns == []
+    # Every RUN longer than the period, the SWAP pending at the second pending start: the RUN
+    # from 186 starts its experiment in 187 and the next pending start moves with its end.
+    slow = run_span([Experiment(1)], latency=90)[0]
+    assert slow == 93
+    swapped = run_span([Experiment(1)], latency=90, swap_at_start=True)[0]
+    out = schedule(90, [slow, slow, swapped, slow], 90 * 4)
+    assert out.starts == [0, 93, 186, 280] and out.overruns == [1, 2, 3, 4]
+
+
 def test_schedule_start_to_start_and_overruns():
     out = schedule(100, [20] * 5, 450)
     assert out.starts == [0, 100, 200, 300, 400] and out.overruns == []
