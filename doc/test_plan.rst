@@ -126,8 +126,10 @@ Release 2.0: interrupt, failure trace, periodic check, walker parity
 The tests named in this section are the top-level tests written to hit each point (their cases
 come from ``model/gen_cases_v2.py``, or from ``tests/cases/`` for ``_hand``); a ``make coverage``
 run on the 2.0 RTL has not yet confirmed them. The top bench also checks ``irq`` in every cycle
-against its own model of irq_ctl (``tb/top/tb_irq_check_pkg.sv``), and the start cycle of every
-period's RUN against the model's period schedule (``model/periodic.py``).
+against its own model of irq_ctl (``tb/top/tb_irq_check_pkg.sv``), the start strobe of every
+period's RUN (from its first x, a verdict without x, or the SUMMARY of a start that begins no
+experiment) against the model's period schedule (``model/periodic.py``), and the cycle busy falls
+at the end of a check by the specification's registered rule.
 
 ==========================================  =================================  ==============================
 feature                                     cover point                        test that hits it

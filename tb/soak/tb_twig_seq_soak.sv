@@ -246,6 +246,8 @@ module tb_twig_seq_soak;
         );
       port_chk.tick(sample, cycle);
       while (port_chk.ends.size() > 0) irq_chk.ends.push_back(port_chk.ends.pop_front());
+      while (port_chk.run_done_cycles.size() > 0)
+      irq_chk.run_dones.push_back(port_chk.run_done_cycles.pop_front());
       irq_chk.tick(sample, cycle);
       // A held response stays back until the host lets it go.
       if (host.hold_responses)

@@ -35,14 +35,23 @@ package tb_irq_check_pkg;
     logic [1:0] trace_mode;
     bit frozen;
     exp_end_t ends[$];
-    // Periodic check: its grid and the period starts the case says are overruns.
+    // RUN ends after which no check is active (the cycle of run_end), from the port checker.
+    longint unsigned run_dones[$];
+    // Periodic check: the arm strobe's cycle and the period then (periodwait counts from them),
+    // the grid of period starts (each reloads the counter from the period register as it is in
+    // that cycle), and the period starts the case says are overruns.
     bit periodic;
     longint unsigned arm_cycle;
     int unsigned period;
-    int unsigned period_reg;
+    longint unsigned next_start;
     bit overrun_plan_given;
     bit overrun_plan[int];
     int unsigned grid_index;
+    // The period register: its value, and SET_PERIOD values with the cycle they hold from (the
+    // strobe acts at the end of the cycle after the word).
+    int unsigned period_reg;
+    longint unsigned period_from[$];
+    int unsigned period_values[$];
     // Figures.
     int unsigned checked_cycles;
     int unsigned high_cycles;
@@ -75,8 +84,19 @@ package tb_irq_check_pkg;
       trace_mode = TRACE_OFF;
       frozen = 0;
       ends.delete();
+      run_dones.delete();
       periodic   = 0;
       period_reg = (1 << 24) - 1;
+      period_from.delete();
+      period_values.delete();
+    endfunction
+
+    // The period register in `cycle`, with the SET_PERIODs up to `cycle` applied.
+    function int unsigned period_in(longint unsigned cycle);
+      int unsigned value;
+      value = period_reg;
+      foreach (period_from[i]) if (period_from[i] <= cycle) value = period_values[i];
+      return value;
     endfunction
 
     function void add(int bit_index, longint unsigned from_cycle, longint unsigned to_cycle);
@@ -120,20 +140,28 @@ package tb_irq_check_pkg;
       end
       if (pins.lin_alarm && !prev.lin_alarm) add(IRQ_LIN_ALARM, cycle + 1, cycle + 1);
       // A failing period's RUN ends when its SUMMARY is taken (run_end at that edge).
-      if (periodic && prev.walk_valid && prev.walk_ready && prev.walk_data[29:27] == ST_SUMMARY &&
-          prev.walk_data[18:11] != '0)
-        add(IRQ_PERIOD_FAIL, cycle, cycle + 1);
-      // A RUN's end (busy falls in the cycle after its last word is taken): run_end at that
-      // edge, RUN_DONE from period_tmr in that cycle or the next.
-      if (!pins.busy && prev.busy) begin
-        add(IRQ_RUN_DONE, cycle, cycle + 1);
-        periodic = 0;
+      if (periodic && pins.walk_valid && pins.walk_ready && pins.walk_data[29:27] == ST_SUMMARY &&
+          pins.walk_data[18:11] != '0)
+        add(IRQ_PERIOD_FAIL, cycle + 1, cycle + 2);
+      // The register holds a SET_PERIOD's value from here on.
+      while (period_from.size() > 0 && period_from[0] <= cycle) begin
+        void'(period_from.pop_front());
+        period_reg = period_values.pop_front();
       end
-      // Period starts of an active check.
-      if (periodic && cycle > arm_cycle && (cycle - arm_cycle) % period == 0) begin
-        grid_index = int'((cycle - arm_cycle) / period);
+      // Period starts of an active check: a SET_PERIOD moves the grid from the next start on.
+      if (periodic && cycle == next_start) begin
+        grid_index++;
+        next_start = cycle + period_reg;
         if (!overrun_plan_given) add(IRQ_OVERRUN, cycle + 1, cycle + 1000000000);
-        else if (overrun_plan.exists(grid_index)) add(IRQ_OVERRUN, cycle + 1, cycle + 2);
+        else if (overrun_plan.exists(int'(grid_index))) add(IRQ_OVERRUN, cycle + 1, cycle + 2);
+      end
+      // A RUN's end after which no check is active (run_end in cycle r): RUN_DONE from
+      // period_tmr at that edge or the next, so the bit shows from r+1 or r+2.
+      while (run_dones.size() > 0) begin
+        longint unsigned run_end;
+        run_end = run_dones.pop_front();
+        add(IRQ_RUN_DONE, run_end + 1, run_end + 2);
+        periodic = 0;
       end
       // Experiments that ended: trace_buf keeps one at the edge of exp_end (the cycle after the
       // verdict is made) and raises TRACE then or one cycle later.
@@ -167,15 +195,22 @@ package tb_irq_check_pkg;
             mode_cycles.push_back(cycle + 1);
             mode_values.push_back(pins.cmd_data[1:0]);
           end
-          SUB_SET_PERIOD: if (pins.cmd_data[23:0] >= 24'd64) period_reg = int'(pins.cmd_data[23:0]);
+          SUB_SET_PERIOD:
+          if (pins.cmd_data[23:0] >= 24'd64) begin
+            period_from.push_back(cycle + 2);
+            period_values.push_back(int'(pins.cmd_data[23:0]));
+          end
           default: ;
         endcase
       end
       if (pins.cmd_valid && pins.cmd_ready && pins.cmd_data[31:28] == OPC_RUN &&
           pins.cmd_data[F_PERIODIC_BIT] && !pins.busy && !periodic) begin
-        // Armed if accepted: busy rises in c+2. The arm strobe is in c+1.
+        // Armed if accepted: busy rises in c+2. The arm strobe is in c+1, which loads the
+        // counter from the period register as it is then.
         arm_cycle = cycle + 1;
-        period = period_reg;
+        period = period_in(arm_cycle);
+        next_start = arm_cycle + period;
+        grid_index = 0;
       end
       if (pins.busy && !prev.busy && arm_cycle + 1 == cycle && period > 0) periodic = 1;
     endfunction

@@ -27,14 +27,31 @@ package tb_port_checker_pkg;
     int run_pending_count;
     bit run_pending_quiet;
     bit run_pending_periodic;
-    // Periodic check (busy high throughout): each period's RUN starts with its first x; the
-    // case may give the start cycles the model expects, counted from the arm strobe's cycle.
+    bit run_pending_stop;
+    // Periodic check (busy high throughout). Each period's RUN begins at period_tmr's start
+    // strobe; the bench finds it by its first sign on the pins (first x, a verdict made without
+    // x, or the SUMMARY of a RUN cancelled at its first boundary) and checks it against the start
+    // cycles the case may give, counted from the arm strobe's cycle.
     bit per_mode;
     int per_count;
+    bit per_stop;
     longint unsigned per_arm;
     longint unsigned expected_starts[$];
     longint unsigned per_starts[$];
     int unsigned per_runs;
+    // The check's active flag as period_tmr has it, and the first ABORT strobe of the check: busy
+    // falls by the registered rule once the check's last word is taken (walker, "Periodic RUNs").
+    bit per_active;
+    bit per_abort_seen;
+    longint unsigned per_abort_strobe;
+    bit per_fall_set;
+    longint unsigned per_fall_due;
+    // A swap may be pending (a SWAP taken, cmd_ready not back yet) in each of the last cycles:
+    // while the steps of cycle c are checked, bit i is cycle c-1-i.
+    logic [3:0] swap_pending_hist;
+    // RUN ends after which no check is active (the cycle of run_end), for the irq check's
+    // RUN_DONE.
+    longint unsigned run_done_cycles[$];
     // A walker register was upset (wupset): its copy check may end the experiment in any cycle.
     bit register_upset;
     // Every experiment's end, for the irq check's TRACE source.
@@ -113,6 +130,11 @@ package tb_port_checker_pkg;
       clear_cycles.delete();
       swap_outstanding = 0;
       per_mode = 0;
+      per_active = 0;
+      per_abort_seen = 0;
+      per_fall_set = 0;
+      swap_pending_hist = '0;
+      run_done_cycles.delete();
       register_upset = 0;
       phase = P_IDLE;
       steps_in_experiment = 0;
@@ -129,26 +151,48 @@ package tb_port_checker_pkg;
       ends.push_back(ended);
     endfunction
 
-    // A period's RUN begins with its first x (the start strobe one cycle before).
-    function void periodic_start(longint unsigned cycle);
-      longint unsigned offset;
-      offset = cycle - 1 - per_arm;
+    // A period's RUN shows its first sign in `cycle`, `lead` cycles after a start strobe whose
+    // cycle began the first experiment (its x: 1; a verdict after a CHECK cycle at the root, or
+    // the SUMMARY of a RUN cancelled at its first boundary: 2). With a swap pending in the start
+    // cycle (`swap_may_delay`) the first experiment starts one cycle later (walker, "RUN
+    // bookkeeping"), so the strobe may be one cycle earlier.
+    function void periodic_start(longint unsigned cycle, int lead, bit swap_may_delay);
+      longint unsigned strobe;
+      strobe = cycle - longint'(lead);
       remaining = per_count;
       per_runs++;
-      per_starts.push_back(cycle - 1);
       if (expected_starts.size() > 0) begin
         longint unsigned wanted;
         wanted = expected_starts.pop_front();
-        if (offset != wanted)
+        if (per_arm + wanted != strobe && !(swap_may_delay && per_arm + wanted + 1 == strobe))
           $fatal(
               1,
-              "[cycle %0d] periodic RUN %0d started %0d cycles after the arm, expected %0d",
+              "[cycle %0d] periodic RUN %0d: its first sign fits a start strobe %0d cycles after the arm%s, expected %0d",
               cycle,
               per_runs,
-              offset,
+              strobe - per_arm,
+              swap_may_delay ? " (or one earlier, a swap pending)" : "",
               wanted
           );
+        strobe = per_arm + wanted;
       end
+      per_starts.push_back(strobe);
+    endfunction
+
+    // The check's end word: a SUMMARY is taken in `cycle` and the check is over after it when
+    // period_tmr's active flag was already low, or it raises `ends` (the RUN cut short, or failed
+    // with stop on fail): busy falls in the next cycle. An ABORT strobe in this cycle ends the
+    // check with active still high in it: busy falls a cycle later. Otherwise the check goes on.
+    function void periodic_summary_taken(logic [31:0] word, longint unsigned cycle);
+      bit active_now;
+      bit ends;
+      active_now = per_active && !(per_abort_seen && per_abort_strobe < cycle);
+      ends = int'(word[26:19]) < per_count || (word[18:11] != '0 && per_stop);
+      if (active_now && !ends && !(per_abort_seen && per_abort_strobe == cycle)) return;
+      per_fall_due = cycle + ((active_now && !ends) ? 2 : 1);
+      per_fall_set = 1;
+      per_active   = 0;
+      run_done_cycles.push_back(cycle);
     endfunction
 
     function void verdict_valid(logic [31:0] word, bit is_timeout, bit bank_error_ok,
@@ -232,6 +276,17 @@ package tb_port_checker_pkg;
       verdict_valid(pins.walk_data, 0, 1, cycle);
     endfunction
 
+    // A SUMMARY with completed 0 between a check's RUNs, first valid in `cycle`: a period start
+    // in cycle-2 whose RUN was cancelled at its first boundary, or the all-zero SUMMARY of an
+    // ABORT with no RUN in progress. An ABORT strobe by cycle-2 leaves no start there (the check is
+    // over, or the strobe keeps the start from being driven); one in cycle-1 leaves both open, and
+    // the start cycles the case gives decide.
+    function bit cancelled_start(longint unsigned cycle);
+      if (!per_abort_seen || per_abort_strobe >= cycle) return 1;
+      if (per_abort_strobe + 1 < cycle) return 0;
+      return expected_starts.size() > 0 && per_arm + expected_starts[0] + 2 == cycle;
+    endfunction
+
     function void step_checks(pins_t pins, longint unsigned cycle);
       longint unsigned t;
       t = cycle - step_start + 1;
@@ -246,9 +301,16 @@ package tb_port_checker_pkg;
               $fatal(
                   1, "[cycle %0d] walker verdict %08h with no symbol applied", cycle, pins.walk_data
               );
+            if (per_mode && in_run && remaining <= 0) begin
+              if (pins.walk_data[29:27] != ST_SUMMARY)
+                periodic_start(cycle, 2, swap_pending_hist[2]);
+              else if (pins.walk_data[26:19] == '0 && cancelled_start(cycle))
+                periodic_start(cycle, 2, 0);
+            end
             check_verdict(pins, cycle);
           end else if (pins.x_valid) begin
-            if (per_mode && in_run && remaining <= 0) periodic_start(cycle);
+            if (per_mode && in_run && remaining <= 0)
+              periodic_start(cycle, 1, swap_pending_hist[1]);
             x_presented(pins, cycle, 1);
           end
         end
@@ -450,6 +512,8 @@ package tb_port_checker_pkg;
       bit summary_before;
       verdict_taken_before = prev.walk_valid && prev.walk_ready;
       summary_before = verdict_taken_before && prev.walk_data[29:27] == ST_SUMMARY;
+      // A SWAP taken earlier whose cmd_ready is not back: its request may be up in this cycle.
+      swap_pending_hist = {swap_pending_hist[2:0], swap_outstanding && !pins.cmd_ready};
       if (pins.x_valid && !pins.busy) $fatal(1, "[cycle %0d] x_valid with busy low", cycle);
       if (pins.walk_valid && !pins.busy)
         $fatal(1, "[cycle %0d] walker verdict with busy low", cycle);
@@ -462,7 +526,11 @@ package tb_port_checker_pkg;
         run_quiet = run_pending_quiet || run_pending_periodic;
         per_mode = run_pending_periodic;
         per_count = run_pending_count;
+        per_stop = run_pending_stop;
         per_arm = cycle - 1;
+        // period_tmr's active rose at the end of the arm strobe's cycle.
+        per_active = per_mode;
+        per_fall_set = 0;
         if (per_mode) begin
           per_runs = 1;
           per_starts.delete();
@@ -481,9 +549,31 @@ package tb_port_checker_pkg;
         abort_pending = 0;
       end
 
+      // A periodic check's busy falls in the cycle the registered rule gives after its end word.
+      if (per_mode && per_fall_set && cycle == per_fall_due && pins.busy)
+        $fatal(
+            1,
+            "[cycle %0d] busy still high after the periodic check's last word was taken in cycle %0d",
+            cycle,
+            last_take_cycle
+        );
       // busy falls in the cycle after the RUN's last word is taken: its last verdict, or for
       // a quiet RUN its SUMMARY.
-      if (!pins.busy && prev.busy) begin
+      if (!pins.busy && prev.busy && per_mode) begin
+        if (!per_fall_set)
+          $fatal(1, "[cycle %0d] busy fell with the periodic check not ended by a SUMMARY", cycle);
+        if (cycle != per_fall_due)
+          $fatal(
+              1,
+              "[cycle %0d] busy fell, but after the check's last word taken in cycle %0d it falls in cycle %0d",
+              cycle,
+              last_take_cycle,
+              per_fall_due
+          );
+        in_run   = 0;
+        gap_open = 0;
+        per_mode = 0;
+      end else if (!pins.busy && prev.busy) begin
         // After ABORT or a cancel at the boundary the walker spends the cycle the repeat could
         // have started in IDLE: busy falls one cycle later.
         if (!verdict_taken_before &&
@@ -491,6 +581,8 @@ package tb_port_checker_pkg;
           $fatal(1, "[cycle %0d] busy fell with no walker word taken in the cycle before", cycle);
         if (run_quiet && !summary_before)
           $fatal(1, "[cycle %0d] quiet RUN ended without its SUMMARY as the last word", cycle);
+        // Outside a periodic check busy falls in the cycle after run_end.
+        run_done_cycles.push_back(cycle - 1);
         if (!run_quiet && remaining != 0 && !abort_seen && !cancel_allowed)
           $fatal(
               1,
@@ -543,6 +635,8 @@ package tb_port_checker_pkg;
         if (!in_run) $fatal(1, "[cycle %0d] verdict taken outside a RUN", cycle);
         last_take_cycle = cycle;
         if (pins.walk_data[29:27] == ST_BANK_ERROR) cancel_allowed = 1;
+        if (per_mode && pins.walk_data[29:27] == ST_SUMMARY)
+          periodic_summary_taken(pins.walk_data, cycle);
         if (pins.walk_data[29:27] != ST_SUMMARY) begin
           remaining--;
           if (remaining < 0) $fatal(1, "[cycle %0d] more verdicts than the RUN count", cycle);
@@ -559,10 +653,17 @@ package tb_port_checker_pkg;
             run_pending_count = int'(pins.cmd_data[7:0]);
             run_pending_quiet = pins.cmd_data[F_QUIET_BIT];
             run_pending_periodic = pins.cmd_data[F_PERIODIC_BIT];
+            run_pending_stop = pins.cmd_data[F_STOP_BIT];
+            per_abort_seen = 0;
           end
           OPC_ABORT: begin
             if (in_run) abort_seen = 1;
             if (run_pending) abort_pending = 1;
+            // Its strobe is in the next cycle; the check's first one is what ends it.
+            if ((in_run || run_pending) && !per_abort_seen) begin
+              per_abort_seen   = 1;
+              per_abort_strobe = cycle + 1;
+            end
           end
           OPC_SWAP: begin
             swap_outstanding = 1;

@@ -243,6 +243,8 @@ module tb_twig_seq #(
         );
       port_chk.tick(sample, cycle);
       while (port_chk.ends.size() > 0) irq_chk.ends.push_back(port_chk.ends.pop_front());
+      while (port_chk.run_done_cycles.size() > 0)
+      irq_chk.run_dones.push_back(port_chk.run_done_cycles.pop_front());
       irq_chk.tick(sample, cycle);
       target.tick(sample, cycle);
       monitor.tick(sample, cycle);
