@@ -129,7 +129,8 @@ run on the 2.0 RTL has not yet confirmed them. The top bench also checks ``irq``
 against its own model of irq_ctl (``tb/top/tb_irq_check_pkg.sv``), the start strobe of every
 period's RUN (from its first x, a verdict without x, or the SUMMARY of a start that begins no
 experiment) against the model's period schedule (``model/periodic.py``), and the cycle busy falls
-at the end of a check by the specification's registered rule.
+at the end of a check by the specification's registered rule. ``top/state2_after_check`` reads
+STATE2 after reset, during a check and after it has ended.
 
 ==========================================  =================================  ==============================
 feature                                     cover point                        test that hits it

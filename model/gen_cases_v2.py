@@ -267,6 +267,51 @@ def case_periodic_swap():
     return case
 
 
+def case_state2_after_check():
+    case = gc.Case("state2_after_check", "READ_EXT STATE2 after reset, during a periodic check "
+                   "and after it has ended (by stop on fail, by ABORT): stop on fail and count "
+                   "keep the last check's values while no check is active, 0 after reset")
+    state2 = enc.read_ext(enc.XI_STATE2)
+    case.cmd(state2, "READ_EXT STATE2 after reset: every field 0")
+    setup(case)
+    case.cmd(enc.trace_mode(enc.TR_LAST_FAIL), "TRACE_MODE LAST_FAIL")
+    span = run_span([Experiment(3)] * 2)[0]
+    bad = run_span([Experiment(1, enc.NO_MATCH), Experiment(3)], sends_summary=True)[0]
+    per = Periodic(case, 100, 2, stop=True)
+    per.plan(schedule(100, [span, span, bad], 200).starts)
+    per.arm()
+    per.start(1)
+    case.drain_model()
+    per.wait(1, 40)
+    case.cmd(state2, "READ_EXT STATE2 between periods: active, stop, count 2")
+    per.wait(2, -2)
+    case.raw("illegal 3 1")
+    case.drain_model()
+    case.target.illegal = (3, 1)
+    per.start(2)
+    case.drain()
+    case.cmd(state2, "READ_EXT STATE2 after the check ended on its failing period: stop and "
+             "count kept")
+    case.clear_fail()
+    case.run(3)
+    case.drain()
+    case.cmd(state2, "READ_EXT STATE2 after a RUN that is not periodic: still the check's")
+    span = run_span([Experiment(3)])[0]
+    per = Periodic(case, 80, 1)
+    per.plan(schedule(80, [span] * 2, 80).starts)
+    per.arm()
+    per.start(1)
+    case.drain_model()
+    per.wait(1, 30)
+    per.abort("ABORT between periods: the all-zero SUMMARY ends the check")
+    case.drain()
+    case.cmd(state2, "READ_EXT STATE2 after the ABORT: no stop, count 1")
+    case.drain()
+    case.reset(4)
+    case.cmd(state2, "READ_EXT STATE2 after reset: every field 0 again")
+    return case
+
+
 # ---------------------------------------------------------------- trace
 def read_trace(case, note=""):
     """READ_EXT of the kept trace entry by entry: header, verdict, every entry and one past
@@ -518,7 +563,7 @@ def case_copy_window():
 
 V2_CASES = [case_periodic_upset, case_periodic_overrun, case_periodic_abort_edge,
             case_periodic_stop, case_periodic_swap, case_trace_modes, case_irq_sources,
-            case_copy_window]
+            case_copy_window, case_state2_after_check]
 # The cases that hold at a set whose every field is at least as wide as at the defaults (the
 # interrupt case commits lin_chk rows of M=4, L=2).
 V2_WIDE_CASES = [case for case in V2_CASES if case is not case_irq_sources]

@@ -15,7 +15,7 @@ NAMES = ["t11_sync", "t11_homing", "t11_diag", "random_trees_1", "random_trees_2
          "param_lin_2", "param_storage",
          # release 2.0
          "periodic_upset", "periodic_overrun", "periodic_abort_edge", "periodic_stop",
-         "periodic_swap", "trace_modes", "irq_sources", "copy_window"]
+         "periodic_swap", "trace_modes", "irq_sources", "copy_window", "state2_after_check"]
 DIRECTIVES = {"table", "t", "init", "latency", "xstall", "resstall", "mute", "illegal", "cmd",
               "expect", "wait", "drain", "latency_check", "reset", "linsys", "A", "B", "C", "D",
               "linstate", "lin_rows", "linrun", "linseq", "linfault", "end", "upset", "fail",
