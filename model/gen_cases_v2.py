@@ -74,6 +74,15 @@ class Periodic:
         self.case.seq.period_start()
         return True
 
+    def start_failing(self, index):
+        """Period `index` starts with the target's next response 3, so its first experiment
+        fails (ILLEGAL_Y or NO_MATCH, by the tree's alphabet)."""
+        self.wait(index, -2)
+        self.case.raw("illegal 3 1")
+        self.case.drain_model()
+        self.case.target.illegal = (3, 1)
+        self.start(index)
+
     def abort(self, note="ABORT"):
         seq = self.case.seq
         if seq.per_active and not seq.busy:
@@ -210,11 +219,7 @@ def case_periodic_stop():
         per.plan(out.starts)
         per.arm()
         per.start(1)
-        per.wait(2, -2)
-        case.raw("illegal 3 1")
-        case.drain_model()
-        case.target.illegal = (3, 1)
-        per.start(2)
+        per.start_failing(2)
         if not stop:
             for index in range(3, 6):
                 per.start(index)
@@ -284,11 +289,7 @@ def case_state2_after_check():
     case.drain_model()
     per.wait(1, 40)
     case.cmd(state2, "READ_EXT STATE2 between periods: active, stop, count 2")
-    per.wait(2, -2)
-    case.raw("illegal 3 1")
-    case.drain_model()
-    case.target.illegal = (3, 1)
-    per.start(2)
+    per.start_failing(2)
     case.drain()
     case.cmd(state2, "READ_EXT STATE2 after the check ended on its failing period: stop and "
              "count kept")
@@ -446,11 +447,7 @@ def case_irq_sources():
             bad = run_span([Experiment(1, enc.NO_MATCH)], sends_summary=True)[0]
             per.plan(schedule(100, [span, bad], 100).starts)
             per.arm()
-            per.wait(1, -2)
-            case.raw("illegal 3 1")
-            case.drain_model()
-            case.target.illegal = (3, 1)
-            per.start(1)
+            per.start_failing(1)
             case.drain_model()
             per.wait(1, 40)
             per.abort()
