@@ -42,6 +42,9 @@ class Periodic:
         self.arm_stop = stop
 
     def plan(self, starts, overruns=()):
+        """The bench's per_starts and per_overruns: each RUN's start strobe (the arm's run_start,
+        then period_tmr's start) in cycles from the arm strobe, as periodic.schedule gives them,
+        and the period starts that are overruns."""
         self.case.raw("per_starts " + " ".join(str(s) for s in starts))
         self.case.raw("per_overruns " + " ".join(str(k) for k in overruns))
 
@@ -70,6 +73,15 @@ class Periodic:
         self._anchor()
         self.case.seq.period_start()
         return True
+
+    def start_failing(self, index):
+        """Period `index` starts with the target's next response 3, so its first experiment
+        fails (ILLEGAL_Y or NO_MATCH, by the tree's alphabet)."""
+        self.wait(index, -2)
+        self.case.raw("illegal 3 1")
+        self.case.drain_model()
+        self.case.target.illegal = (3, 1)
+        self.start(index)
 
     def abort(self, note="ABORT"):
         seq = self.case.seq
@@ -207,11 +219,7 @@ def case_periodic_stop():
         per.plan(out.starts)
         per.arm()
         per.start(1)
-        per.wait(2, -2)
-        case.raw("illegal 3 1")
-        case.drain_model()
-        case.target.illegal = (3, 1)
-        per.start(2)
+        per.start_failing(2)
         if not stop:
             for index in range(3, 6):
                 per.start(index)
@@ -261,6 +269,47 @@ def case_periodic_swap():
     per.abort()
     per.counters()
     case.status()
+    return case
+
+
+def case_state2_after_check():
+    case = gc.Case("state2_after_check", "READ_EXT STATE2 after reset, during a periodic check "
+                   "and after it has ended (by stop on fail, by ABORT): stop on fail and count "
+                   "keep the last check's values while no check is active, 0 after reset")
+    state2 = enc.read_ext(enc.XI_STATE2)
+    case.cmd(state2, "READ_EXT STATE2 after reset: every field 0")
+    setup(case)
+    case.cmd(enc.trace_mode(enc.TR_LAST_FAIL), "TRACE_MODE LAST_FAIL")
+    span = run_span([Experiment(3)] * 2)[0]
+    bad = run_span([Experiment(1, enc.NO_MATCH), Experiment(3)], sends_summary=True)[0]
+    per = Periodic(case, 100, 2, stop=True)
+    per.plan(schedule(100, [span, span, bad], 200).starts)
+    per.arm()
+    per.start(1)
+    case.drain_model()
+    per.wait(1, 40)
+    case.cmd(state2, "READ_EXT STATE2 between periods: active, stop, count 2")
+    per.start_failing(2)
+    case.drain()
+    case.cmd(state2, "READ_EXT STATE2 after the check ended on its failing period: stop and "
+             "count kept")
+    case.clear_fail()
+    case.run(3)
+    case.drain()
+    case.cmd(state2, "READ_EXT STATE2 after a RUN that is not periodic: still the check's")
+    span = run_span([Experiment(3)])[0]
+    per = Periodic(case, 80, 1)
+    per.plan(schedule(80, [span] * 2, 80).starts)
+    per.arm()
+    per.start(1)
+    case.drain_model()
+    per.wait(1, 30)
+    per.abort("ABORT between periods: the all-zero SUMMARY ends the check")
+    case.drain()
+    case.cmd(state2, "READ_EXT STATE2 after the ABORT: no stop, count 1")
+    case.drain()
+    case.reset(4)
+    case.cmd(state2, "READ_EXT STATE2 after reset: every field 0 again")
     return case
 
 
@@ -398,11 +447,7 @@ def case_irq_sources():
             bad = run_span([Experiment(1, enc.NO_MATCH)], sends_summary=True)[0]
             per.plan(schedule(100, [span, bad], 100).starts)
             per.arm()
-            per.wait(1, -2)
-            case.raw("illegal 3 1")
-            case.drain_model()
-            case.target.illegal = (3, 1)
-            per.start(1)
+            per.start_failing(1)
             case.drain_model()
             per.wait(1, 40)
             per.abort()
@@ -515,7 +560,7 @@ def case_copy_window():
 
 V2_CASES = [case_periodic_upset, case_periodic_overrun, case_periodic_abort_edge,
             case_periodic_stop, case_periodic_swap, case_trace_modes, case_irq_sources,
-            case_copy_window]
+            case_copy_window, case_state2_after_check]
 # The cases that hold at a set whose every field is at least as wide as at the defaults (the
 # interrupt case commits lin_chk rows of M=4, L=2).
 V2_WIDE_CASES = [case for case in V2_CASES if case is not case_irq_sources]
