@@ -123,6 +123,14 @@ package tb_host_pkg;
       return dec(token);
     endfunction
 
+    // g(k)+d: g(k) is the k-th period start of the check armed last (its arm strobe's cycle
+    // plus k periods).
+    function longint period_cycle(int index, int offset);
+      if (irq_chk.period == 0) fail("no periodic check armed");
+      return longint'(irq_chk.arm_cycle) + longint'(index) * longint'(irq_chk.period) +
+          longint'(offset);
+    endfunction
+
     // periodwait k d: returns at the edge that ends cycle g(k)+d-1, g(k) being the k-th period
     // start of the check armed last (the arm strobe's cycle plus k periods), so that a cmd
     // line after it is taken in cycle g(k)+d and strobes in g(k)+d+1.
@@ -130,13 +138,17 @@ package tb_host_pkg;
       longint signed target_cycle;
       int unsigned   waited;
       if (irq_chk.period == 0) fail("periodwait: no periodic check armed");
-      target_cycle = longint'(irq_chk.arm_cycle) + longint'(index) * longint'(irq_chk.period) +
-          longint'(offset) - 64'sd1;
+      target_cycle = period_cycle(index, offset) - 64'sd1;
       if (target_cycle < longint'(sync.cycle))
         fail($sformatf("periodwait: cycle %0d has passed (now %0d)", target_cycle, sync.cycle));
       waited = 0;
       while (longint'(sync.cycle) < target_cycle) wait_until_done("periodwait", waited);
     endtask
+
+    // busy, fail, irq: the pin as sampled at the last edge.
+    function void pin_is(string name, logic value, string token);
+      if (value !== 1'(dec(token))) fail($sformatf("%s is %0d, expected %s", name, value, token));
+    endfunction
 
     function void need(string tokens[$], int count);
       if (tokens.size() != count)
@@ -583,10 +595,21 @@ package tb_host_pkg;
           for (int i = 1; i < tokens.size(); i++) indices.push_back(dec(tokens[i]));
           irq_chk.plan_overruns(indices);
         end
+        "walkat": begin
+          longint wanted;
+          need(tokens, 3);
+          wanted = period_cycle(dec(tokens[1]), signed_dec(tokens[2]));
+          if (wanted <= longint'(sync.cycle))
+            fail($sformatf("walkat: cycle %0d has passed (now %0d)", wanted, sync.cycle));
+          port_chk.walk_at.push_back(wanted);
+        end
+        "busy": begin
+          need(tokens, 2);
+          pin_is(op, sync.pins.busy, tokens[1]);
+        end
         "irq": begin
           need(tokens, 2);
-          if (sync.pins.irq !== 1'(dec(tokens[1])))
-            fail($sformatf("irq is %0d, expected %s", sync.pins.irq, tokens[1]));
+          pin_is(op, sync.pins.irq, tokens[1]);
         end
         "order": begin
           if (tokens.size() < 2) fail("order needs at least one source");
@@ -610,8 +633,7 @@ package tb_host_pkg;
         end
         "fail": begin
           need(tokens, 2);
-          if (sync.pins.fail !== 1'(dec(tokens[1])))
-            fail($sformatf("fail is %0d, expected %s", sync.pins.fail, tokens[1]));
+          pin_is(op, sync.pins.fail, tokens[1]);
         end
         "xdelay": begin
           need(tokens, 2);

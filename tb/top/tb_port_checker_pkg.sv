@@ -35,6 +35,8 @@ package tb_port_checker_pkg;
     longint unsigned expected_starts[$];
     longint unsigned per_starts[$];
     int unsigned per_runs;
+    // walkat: the cycles in which the next walker words (verdict or SUMMARY) are first valid.
+    longint unsigned walk_at[$];
     // A walker register was upset (wupset): its copy check may end the experiment in any cycle.
     bit register_upset;
     // Every experiment's end, for the irq check's TRACE source.
@@ -47,6 +49,12 @@ package tb_port_checker_pkg;
     bit cancel_allowed;  // BANK_ERROR or a re-check VALIDATE may cancel the repeats
     bit summary_taken;
     longint unsigned last_take_cycle;
+    // An ABORT strobe in the cycle a periodic RUN's SUMMARY is taken: active is still high in
+    // that cycle and period_tmr raises no ends, so busy stays high one cycle more and falls in
+    // the second cycle after the take (the walker's registered busy rule).
+    bit abort_word_seen;
+    longint unsigned abort_word_cycle;
+    bit late_fall;
 
     // CLEAR_FAIL taken in cycle e: fail is low in e+2 unless a non-OK verdict appears then. Words
     // may come back to back, so every taken CLEAR_FAIL is kept until its cycle has passed.
@@ -110,6 +118,8 @@ package tb_port_checker_pkg;
       abort_seen = 0;
       cancel_allowed = 0;
       summary_taken = 0;
+      abort_word_seen = 0;
+      late_fall = 0;
       clear_cycles.delete();
       swap_outstanding = 0;
       per_mode = 0;
@@ -486,10 +496,12 @@ package tb_port_checker_pkg;
       if (!pins.busy && prev.busy) begin
         // After ABORT or a cancel at the boundary the walker spends the cycle the repeat could
         // have started in IDLE: busy falls one cycle later.
-        if (!verdict_taken_before &&
+        bit abort_late;
+        abort_late = late_fall && last_take_cycle + 2 == cycle;
+        if (!verdict_taken_before && !abort_late &&
             !((abort_seen || cancel_allowed) && !run_quiet && last_take_cycle + 2 == cycle))
           $fatal(1, "[cycle %0d] busy fell with no walker word taken in the cycle before", cycle);
-        if (run_quiet && !summary_before)
+        if (run_quiet && !summary_before && !abort_late)
           $fatal(1, "[cycle %0d] quiet RUN ended without its SUMMARY as the last word", cycle);
         if (!run_quiet && remaining != 0 && !abort_seen && !cancel_allowed)
           $fatal(
@@ -498,9 +510,12 @@ package tb_port_checker_pkg;
               cycle,
               remaining
           );
-        in_run   = 0;
-        gap_open = 0;
-        per_mode = 0;
+        in_run    = 0;
+        gap_open  = 0;
+        per_mode  = 0;
+        late_fall = 0;
+      end else if (late_fall && pins.busy && last_take_cycle + 2 == cycle) begin
+        $fatal(1, "[cycle %0d] busy still high two cycles after the check's last SUMMARY", cycle);
       end else if (verdict_taken_before && pins.busy) begin
         if (summary_before && !per_mode)
           $fatal(1, "[cycle %0d] busy still high after the SUMMARY was taken", cycle);
@@ -539,9 +554,26 @@ package tb_port_checker_pkg;
         gap_open = 0;
       end
 
+      if (walk_at.size() > 0) begin
+        if (pins.walk_valid && (!prev.walk_valid || prev.walk_ready)) begin
+          if (cycle != walk_at[0])
+            $fatal(
+                1,
+                "[cycle %0d] walker word %08h first valid here, expected in cycle %0d",
+                cycle,
+                pins.walk_data,
+                walk_at[0]
+            );
+          void'(walk_at.pop_front());
+        end else if (cycle >= walk_at[0])
+          $fatal(1, "[cycle %0d] no new walker word in cycle %0d", cycle, walk_at[0]);
+      end
+
       if (pins.walk_valid && pins.walk_ready) begin
         if (!in_run) $fatal(1, "[cycle %0d] verdict taken outside a RUN", cycle);
         last_take_cycle = cycle;
+        late_fall = per_mode && pins.walk_data[29:27] == ST_SUMMARY && abort_word_seen &&
+            abort_word_cycle + 1 == cycle;
         if (pins.walk_data[29:27] == ST_BANK_ERROR) cancel_allowed = 1;
         if (pins.walk_data[29:27] != ST_SUMMARY) begin
           remaining--;
@@ -561,6 +593,8 @@ package tb_port_checker_pkg;
             run_pending_periodic = pins.cmd_data[F_PERIODIC_BIT];
           end
           OPC_ABORT: begin
+            abort_word_seen  = 1;
+            abort_word_cycle = cycle;
             if (in_run) abort_seen = 1;
             if (run_pending) abort_pending = 1;
           end
@@ -601,6 +635,8 @@ package tb_port_checker_pkg;
     endfunction
 
     function void final_check();
+      if (walk_at.size() != 0)
+        $fatal(1, "%0d walker words expected by walkat never came", walk_at.size());
       if (expected_starts.size() != 0)
         $fatal(
             1, "%0d periodic RUN starts expected by the case never came", expected_starts.size()
