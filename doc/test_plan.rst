@@ -170,3 +170,22 @@ BANK_ERROR from a selected candidate's      ``c_bank_error_candidate``         t
 parity
 BANK_ERROR from a checked copy's parity     ``c_bank_error_copy``              top/copy_window
 ==========================================  =================================  ==============================
+
+Four directed top-level tests check the first boundary of a period's RUN and ABORT after a
+failing period, each word's cycle against the period start (``walkat``) and ``busy`` where the
+walker's timing fixes it; they have no cover point of their own:
+
+======================================================  ================================
+case                                                    test
+======================================================  ================================
+a re-check fails OVER_BUDGET between periods: the next  top/periodic_lost_flag
+period's RUN is cancelled one cycle after its start,
+one SUMMARY of 0 experiments
+SWAP taken in the cycle before a period start: the      top/periodic_swap_start
+experiment starts one cycle later on the new tree
+RUNs longer than the period, a SWAP during a RUN: the   top/periodic_swap_pending
+pending start comes with the swap requested
+two ABORT words in the two cycles after a failing       top/periodic_abort_twice
+period's verdict: one SUMMARY, busy low two cycles
+after it is taken
+======================================================  ================================

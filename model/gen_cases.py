@@ -1,8 +1,8 @@
 """Writes the top-level case files (tb/README.rst, "Top-level case files") with the expected result
 words from the model: python -m model.gen_cases OUTDIR [--X_W 1 --NODES 2 ...]. Without parameter
 options it writes every case for the default parameters; at another parameter set it writes the
-cases that are built from the parameters (the param_* cases), as the others encode the default
-widths. Deterministic: every random choice comes from a fixed seed."""
+cases that are built from the parameters (the param_* cases and gen_cases_v2's V2_PARAM_CASES), as
+the others encode the default widths. Deterministic: every random choice comes from a fixed seed."""
 
 import argparse
 import dataclasses
@@ -1737,15 +1737,24 @@ def main(argv):
         makers = WIDE_CASES
     else:
         makers = []
+    # The 2.0 cases use this module's Case; at a wider set those without lin_chk.
+    from . import gen_cases_v2
     if makers:
-        # The 2.0 cases use this module's Case; at a wider set those without lin_chk.
-        from .gen_cases_v2 import V2_CASES, V2_WIDE_CASES
-        makers = makers + (V2_CASES if PARAMS == Params() else V2_WIDE_CASES)
+        makers = makers + (gen_cases_v2.V2_CASES if PARAMS == Params() else
+                           gen_cases_v2.V2_WIDE_CASES)
     for make in makers + PARAM_CASES:
-        case = make()
-        (outdir / f"{case.name}.case").write_text(case.text())
-        print(f"{case.name}: {sum(1 for l in case.text().splitlines() if l.startswith('expect'))}"
-              " expected words")
+        write_case(outdir, make())
+    # The 2.0 cases built from the parameters, at every set. Run as a script this module is
+    # __main__, and gen_cases_v2 builds on the package's copy of it: that copy takes the set.
+    gen_cases_v2.gc.PARAMS, gen_cases_v2.gc.MAX_WEIGHT = PARAMS, MAX_WEIGHT
+    for make in gen_cases_v2.V2_PARAM_CASES:
+        write_case(outdir, make())
+
+
+def write_case(outdir, case):
+    (outdir / f"{case.name}.case").write_text(case.text())
+    print(f"{case.name}: {sum(1 for l in case.text().splitlines() if l.startswith('expect'))}"
+          " expected words")
 
 
 if __name__ == "__main__":

@@ -85,11 +85,11 @@ class Periodic:
             case.cmd(enc.read_ext(item), f"READ_EXT {enc.XITEM_NAMES[item]}")
 
 
-def setup(case, tree=None):
+def setup(case, tree=None, note="path of three nodes"):
     case.table(gc.single_state_machine())
     case.init(0)
     case.cmd(enc.irq_mask(ALL_IRQ), "IRQ_MASK: every source")
-    case.load(tree or path3(), note="path of three nodes")
+    case.load(tree or path3(), note=note)
 
 
 def clear_irq(case):
@@ -513,9 +513,221 @@ def case_copy_window():
     return case
 
 
+
+# ---------------------------------------------------------------- a period start's first boundary
+# Cycle 0 is the arm strobe's cycle (model/periodic.py); period k starts in g = k*P. The cycle of
+# period_tmr's start starts the first experiment or is no boundary: with a swap pending, or with
+# the active bank not validated, the RUN's first boundary is g+1 (the walker, "RUN bookkeeping").
+# The trees fit every parameter set: path3 and no_match_tree where the set has their symbols,
+# nodes, weights, responses and labels, else (the narrow set) a path of two nodes of weight 1
+# and a one-node NO_MATCH tree of weight 1.
+def _defaults_fit():
+    p = gc.PARAMS
+    return p.X_W >= 2 and p.Y_W >= 2 and p.NODES >= 3 and p.W_W >= 2 and p.LABEL_W >= 2
+
+
+def _all_responses():
+    return range(2**gc.PARAMS.Y_W)
+
+
+def boundary_path():
+    if _defaults_fit():
+        return path3()
+    return gc.path_tree([0, 1], [1, 1], label=1, yalpha=_all_responses())
+
+
+def boundary_new_tree():
+    """NO_MATCH at node 0 after one step, against a target answering 0."""
+    if _defaults_fit():
+        return no_match_tree()
+    branches = [(NONE, 0)] * gc.PARAMS.branches
+    branches[1] = (LEAF, 1)
+    return StoredTree([Node(0, False, branches)], [1, 0], set(_all_responses()))
+
+
+def cycle_note(case, period):
+    case.comment(f"cycles from the arm strobe (cycle 0; the RUN word is taken in -1); period k "
+                 f"starts in g = k*{period}")
+
+
+def busy_edge(case, index, offset):
+    """busy high in cycle g(index)+offset and low in the next: `busy` reads the cycle that
+    ended at the edge periodwait returns at."""
+    case.raw(f"periodwait {index} {offset + 1}")
+    case.raw("busy 1")
+    case.raw(f"periodwait {index} {offset + 2}")
+    case.raw("busy 0")
+
+
+def case_periodic_lost_flag():
+    case = gc.Case("periodic_lost_flag", "a VALIDATE re-check fails OVER_BUDGET between two "
+                   "periods: the next period's RUN is cancelled at its first boundary, one "
+                   "cycle after the start, with one SUMMARY of 0 experiments, and the check ends")
+    tree = boundary_path()
+    heaviest = tree.heaviest_path()
+    setup(case, tree, f"path of {len(tree.nodes)} nodes")
+    per = Periodic(case, 200, 1)
+    cycle_note(case, 200)
+    # No period's RUN applies a symbol after the arm's: the one of period 1 never starts.
+    per.plan([0])
+    span = run_span([Experiment(len(tree.nodes))])[0]
+    case.comment(f"the arm's RUN: 1 experiment of {len(tree.nodes)} steps, all OK, idle again "
+                 f"in cycle {span}")
+    per.arm()
+    case.drain_model()
+    case.comment(f"after the first RUN: a budget one below the heaviest path ({heaviest}), then "
+                 "the")
+    case.comment("re-check of the active bank fails OVER_BUDGET and its validated flag falls")
+    per.wait(0, 50)
+    case.cmd(enc.set_budget(heaviest - 1), f"SET_BUDGET {heaviest - 1}")
+    case.cmd(enc.validate(active=True), "VALIDATE active: OVER_BUDGET")
+    case.comment("period start g = 200 with the walker idle: no experiment can start in g, the")
+    case.comment("first boundary is g+1, where the repeat is cancelled; the SUMMARY (completed")
+    case.comment("0) is offered in g+2, the check ends at its end, busy falls in g+3")
+    per.start(1)
+    case.raw("walkat 1 2")
+    busy_edge(case, 1, 2)
+    case.drain()
+    case.fail_pin()
+    per.counters()
+    case.cmd(enc.run(1), "RUN: the active bank is not validated, NO_TREE")
+    case.status()
+    return case
+
+
+def case_periodic_swap_start():
+    case = gc.Case("periodic_swap_start", "a SWAP taken in the cycle before a period start, "
+                   "the walker idle between periods: the swap is taken in the start's cycle and "
+                   "the period's experiment starts one cycle later, on the new tree")
+    tree = boundary_path()
+    setup(case, tree, f"path of {len(tree.nodes)} nodes")
+    case.load(boundary_new_tree(), swap=False, note="the new tree, validated, not swapped in")
+    per = Periodic(case, 150, 1)
+    cycle_note(case, 150)
+    # Period 1 (g = 150): swap_req is high in g, the pointer flips at the end of g, the RUN's
+    # first experiment starts in g+1 (its x valid in g+2).
+    per.plan([0, 151])
+    per.arm()
+    case.comment("SWAP taken in g-1 = 149: swap_req is high in the period start's cycle g")
+    per.wait(1, -1)
+    case.drain_model()
+    case.cmd(enc.swap(), "SWAP")
+    per._anchor()
+    case.seq.period_start()
+    case.comment("experiment of period 1 on the new tree, started in g+1: x valid in g+2, the")
+    case.comment("response in g+3, NO_MATCH valid in g+4 and taken, its SUMMARY in g+5")
+    case.raw("walkat 1 4")
+    case.raw("walkat 1 5")
+    case.drain_model()
+    case.comment("ABORT taken in g+100, strobe in g+101: the all-zero SUMMARY in g+102")
+    per.wait(1, 60)
+    case.raw("busy 1")
+    per.wait(1, 100)
+    case.raw("walkat 1 102")
+    per.abort("ABORT between periods: the all-zero SUMMARY")
+    busy_edge(case, 1, 102)
+    case.fail_pin()
+    per.counters()
+    case.status()
+    return case
+
+
+def case_periodic_swap_pending():
+    case = gc.Case("periodic_swap_pending", "RUNs longer than the period: every period start "
+                   "is an overrun; a SWAP taken during a RUN waits for its end, and the pending "
+                   "start comes in that cycle with the swap requested: its experiment starts "
+                   "one cycle later, on the new tree")
+    setup(case)
+    case.load(no_match_tree(), swap=False, note="the new tree, validated, not swapped in")
+    latency = 30
+    case.latency(latency)
+    span = run_span([Experiment(3)], latency=latency)[0]
+    out = schedule(90, [span, span], 2 * 90)
+    assert span > 90 and out.starts == [0, span] and out.overruns == [1, 2], (span, out)
+    # The start pending since period 2 is driven in the cycle RUN 2 has ended (2*span), with
+    # swap_req high: the pointer flips at the end of that cycle and the experiment starts in
+    # the next.
+    per = Periodic(case, 90, 1)
+    cycle_note(case, 90)
+    per.plan(out.starts + [2 * span + 1], out.overruns)
+    case.comment(f"every RUN on the old tree: 3 steps of {latency + 1} cycles, {span} cycles; "
+                 f"starts 0 and {span}, overruns at periods 1 (g = 90) and 2 (g = 180)")
+    per.arm()
+    per.start(1, overrun=True)
+    case.comment(f"SWAP taken in cycle 140, during RUN 2 ({span}..{2 * span}): it waits for its "
+                 "end; the pending")
+    case.comment(f"start of period 2 is driven in cycle {2 * span}, with swap_req high, and its "
+                 f"experiment starts in {2 * span + 1}")
+    per.wait(1, 50)
+    case.cmd(enc.swap(), "SWAP")
+    per.start(2, overrun=True)
+    start = 2 * span + 1 - 2 * 90
+    case.comment(f"period 2's RUN on the new tree, started in g+{start}: x valid in g+{start + 1}, "
+                 f"the response in g+{start + 1 + latency},")
+    case.comment(f"NO_MATCH valid in g+{start + 2 + latency} and taken, its SUMMARY in "
+                 f"g+{start + 3 + latency}; ABORT before period 3")
+    case.raw(f"walkat 2 {start + 2 + latency}")
+    case.raw(f"walkat 2 {start + 3 + latency}")
+    case.drain_model()
+    per.wait(3, -20)
+    case.raw("busy 1")
+    case.raw("walkat 3 -18")
+    per.abort("ABORT between periods: the all-zero SUMMARY")
+    busy_edge(case, 3, -18)
+    case.drain()
+    case.fail_pin()
+    case.latency(1)
+    per.counters()
+    case.status()
+    return case
+
+
+def one_node_zero_tree():
+    """One node x=0 (weight 1) whose output alphabet is {0}; response 0 is LEAF 1."""
+    branches = [(NONE, 0)] * gc.PARAMS.branches
+    branches[0] = (LEAF, 1)
+    return StoredTree([Node(0, False, branches)], [1, 0], {0})
+
+
+def case_periodic_abort_twice():
+    case = gc.Case("periodic_abort_twice", "two ABORT words right after a failing period's "
+                   "verdict: the first strobes in the cycle its SUMMARY is taken, the second "
+                   "after the check has ended and has no effect")
+    setup(case, one_node_zero_tree(), "one node, output alphabet {0}")
+    # Response 3 (1 where Y_W = 1) is outside the alphabet.
+    bad = min(3, 2**gc.PARAMS.Y_W - 1)
+    per = Periodic(case, 100, 1)
+    cycle_note(case, 100)
+    per.plan([0, 100])
+    per.arm()
+    case.comment(f"period 1's response is {bad}, outside the alphabet {{0}}: ILLEGAL_Y")
+    per.wait(1, -2)
+    case.raw(f"illegal {bad} 1")
+    case.drain_model()
+    case.target.illegal = (bad, 1)
+    per.start(1)
+    case.comment("g = 100: x valid in g+1, response in g+2, the ILLEGAL_Y verdict made at the")
+    case.comment("end of g+2, taken by res_tx in g+3; the SUMMARY offered and taken in g+4.")
+    case.comment("ABORT words taken in g+3 and g+4, strobes in g+4 (the RUN's last cycle: it is")
+    case.comment("the check's last RUN) and g+5 (no check active, no RUN: no effect); busy is")
+    case.comment("high in g+5 (active in g+4, no ends) and low from g+6")
+    case.raw("walkat 1 3")
+    case.raw("walkat 1 4")
+    case.raw("periodwait 1 3")
+    case.cmd(enc.abort(), "ABORT")
+    case.cmd(enc.abort(), "ABORT")
+    busy_edge(case, 1, 5)
+    case.drain()
+    case.fail_pin()
+    per.counters()
+    case.status()
+    return case
+
 V2_CASES = [case_periodic_upset, case_periodic_overrun, case_periodic_abort_edge,
             case_periodic_stop, case_periodic_swap, case_trace_modes, case_irq_sources,
-            case_copy_window]
+            case_copy_window, case_periodic_swap_pending]
 # The cases that hold at a set whose every field is at least as wide as at the defaults (the
 # interrupt case commits lin_chk rows of M=4, L=2).
 V2_WIDE_CASES = [case for case in V2_CASES if case is not case_irq_sources]
+# Built from the parameters, written at every set (gen_cases.main).
+V2_PARAM_CASES = [case_periodic_lost_flag, case_periodic_swap_start, case_periodic_abort_twice]

@@ -15,11 +15,13 @@ NAMES = ["t11_sync", "t11_homing", "t11_diag", "random_trees_1", "random_trees_2
          "param_lin_2", "param_storage",
          # release 2.0
          "periodic_upset", "periodic_overrun", "periodic_abort_edge", "periodic_stop",
-         "periodic_swap", "trace_modes", "irq_sources", "copy_window"]
+         "periodic_swap", "trace_modes", "irq_sources", "copy_window", "periodic_lost_flag",
+         "periodic_swap_start", "periodic_swap_pending", "periodic_abort_twice"]
 DIRECTIVES = {"table", "t", "init", "latency", "xstall", "resstall", "mute", "illegal", "cmd",
               "expect", "wait", "drain", "latency_check", "reset", "linsys", "A", "B", "C", "D",
               "linstate", "lin_rows", "linrun", "linseq", "linfault", "end", "upset", "fail",
-              "idle", "linbg", "linwait", "periodwait", "per_starts", "per_overruns", "irq"}
+              "idle", "linbg", "linwait", "periodwait", "per_starts", "per_overruns", "irq",
+              "walkat", "busy"}
 
 
 def test_generator(tmp_path):
