@@ -52,6 +52,8 @@ package tb_port_checker_pkg;
     // RUN ends after which no check is active (the cycle of run_end), for the irq check's
     // RUN_DONE.
     longint unsigned run_done_cycles[$];
+    // walkat: the cycles in which the next walker words (verdict or SUMMARY) are first valid.
+    longint unsigned walk_at[$];
     // A walker register was upset (wupset): its copy check may end the experiment in any cycle.
     bit register_upset;
     // Every experiment's end, for the irq check's TRACE source.
@@ -631,6 +633,21 @@ package tb_port_checker_pkg;
         gap_open = 0;
       end
 
+      if (walk_at.size() > 0) begin
+        if (pins.walk_valid && (!prev.walk_valid || prev.walk_ready)) begin
+          if (cycle != walk_at[0])
+            $fatal(
+                1,
+                "[cycle %0d] walker word %08h first valid here, expected in cycle %0d",
+                cycle,
+                pins.walk_data,
+                walk_at[0]
+            );
+          void'(walk_at.pop_front());
+        end else if (cycle >= walk_at[0])
+          $fatal(1, "[cycle %0d] no new walker word in cycle %0d", cycle, walk_at[0]);
+      end
+
       if (pins.walk_valid && pins.walk_ready) begin
         if (!in_run) $fatal(1, "[cycle %0d] verdict taken outside a RUN", cycle);
         last_take_cycle = cycle;
@@ -702,6 +719,8 @@ package tb_port_checker_pkg;
     endfunction
 
     function void final_check();
+      if (walk_at.size() != 0)
+        $fatal(1, "%0d walker words expected by walkat never came", walk_at.size());
       if (expected_starts.size() != 0)
         $fatal(
             1, "%0d periodic RUN starts expected by the case never came", expected_starts.size()
