@@ -96,6 +96,7 @@ module walker_chk
     input logic run_periodic,
     input logic per_active,
     input logic per_start,
+    input logic [RUN_W-1:0] per_count,
     input logic run_idle,
     input logic run_end,
     input logic exp_start,
@@ -106,6 +107,8 @@ module walker_chk
   localparam int STEP_W = $clog2(NODES + 1);
   localparam int SUM_W = $clog2(NODES * (2 ** W_W - 1) + 1);
   localparam logic [6:0] STRAY_MAX = 7'h7F;
+  // The SUMMARY with every field 0 that ends a periodic check ABORTed between its RUNs.
+  localparam logic [31:0] ZERO_SUMMARY = make_summary('0, '0, ST_OK, '0);
   // An experiment in progress must reach its verdict within this many cycles (doc/spec.rst,
   // "Invariants"): at most NODES steps of at most TIMEOUT_CYC cycles each.
   localparam int VERDICT_BOUND = NODES * (TIMEOUT_CYC + 2);
@@ -308,8 +311,11 @@ module walker_chk
       if (run_start || per_start) begin
         run_is_quiet <= run_quiet || run_periodic || per_start;
         summaries <= 0;
-      end else if (abort && st_idle && !st_summary) begin
-        summaries <= 0;  // the all-zero SUMMARY that ends a periodic check between its RUNs
+      end else if (abort && per_active && run_idle) begin
+        // The all-zero SUMMARY: ABORT of an active periodic check with no RUN in progress. An
+        // ABORT that finds the walker idle otherwise (between the experiments of a RUN, or just
+        // after the check has ended) makes no SUMMARY of its own.
+        summaries <= 0;
       end else if (st_summary && !st_summary_prev) begin
         summaries <= summaries + 1;
       end
@@ -736,6 +742,16 @@ module walker_chk
   a_word_within_run :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> busy);
 
+  // ABORT while the periodic check is active and no RUN is in progress sends the all-zero
+  // SUMMARY, the check's end word; with no check active and no RUN it has no effect.
+  a_abort_between_periods_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && per_active && run_idle |=> st_summary && (verdict_data == ZERO_SUMMARY));
+
+  a_abort_idle_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && !per_active && run_idle |=> st_idle);
+
   // ---------------------------------------------------------------- RUN bookkeeping
   // cmd_rx sends run_start only while busy is low.
   a_run_start_when_not_busy :
@@ -757,6 +773,15 @@ module walker_chk
       start
   ))));
 
+  // period_tmr's start loads the period's n in the same way, also when the first experiment
+  // cannot start in its cycle (a swap pending, or the active bank not validated).
+  a_per_start_loads_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n) per_start |=> repeats_left == ($past(
+      per_count
+  ) - RUN_W'($past(
+      start
+  ))));
+
   a_start_takes_one_repeat :
   assert property (@(posedge clk) disable iff (!rst_n)
       start && !run_start && !per_start |=> repeats_left == $past(
@@ -766,10 +791,11 @@ module walker_chk
   a_abort_clears_repeats :
   assert property (@(posedge clk) disable iff (!rst_n) abort && !run_start |=> repeats_left == '0);
 
-  // Repeats change only by a start, a RUN, ABORT, or their cancellation on a bank that is not
-  // validated.
+  // Repeats change only by a start, a RUN word or period_tmr's start (either begins a RUN and
+  // loads its n), ABORT, or their cancellation on a bank that is not validated.
   a_repeats_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !start && !run_start && !abort |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start && !run_start && !per_start && !abort |=> $stable(
       repeats_left
   ) || ((repeats_left == '0) && !$past(
       active_validated
@@ -881,6 +907,7 @@ bind walker walker_chk #(
     .run_periodic(ctl.run_periodic),
     .per_active(per.active),
     .per_start(per.start),
+    .per_count(per.count),
     .run_idle(per.run_idle),
     .run_end(per.run_end),
     .exp_start(trace.exp_start),
