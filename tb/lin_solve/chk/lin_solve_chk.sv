@@ -1,7 +1,7 @@
 // lin_solve_chk: bound assertions of the lin_solve top level: one result group per SOLVE, its
 // five words back to back and in order, one CAPTURE word per CAPTURE, no operation word without
 // an operation, UNIQUE exactly when s(0) is fully determined, rank at most n, one ERROR word on
-// res per rejected command, and known outputs out of reset.
+// res per rejected command, each one owed held in the reply path, and known outputs out of reset.
 module lin_solve_chk
   import lin_solve_pkg::*;
 (
@@ -15,6 +15,8 @@ module lin_solve_chk
     input logic cap_start,
     input logic solve_start,
     input logic cmd_reject,
+    input logic rep_valid,
+    input logic [TYPE_W-1:0] rep_type,  // type of the word ls_cmd holds for ls_report
     input logic [DIM_N_W-1:0] dim_n,
     input logic [RANK_W-1:0] rank,
     input logic solving
@@ -109,8 +111,19 @@ module lin_solve_chk
       solving && !solve_start |-> rank <= RANK_W'(dim_n));
 
   // ---------------------------------------------------------------- errors
+  // An ERROR word owed (its command rejected, the word not yet taken on res) sits in one of the
+  // two stages of the reply path: ls_cmd's reply register, which holds cmd_ready low until
+  // ls_report has taken the word, or ls_report's one-word output register (doc/lin_solve.rst,
+  // "Command flow", "ls_report"). So two may be owed in legal use, one in each stage, and the
+  // count owed equals the ERROR words the stages hold: a word lost, duplicated or invented on its
+  // way breaks the equality in the cycle it happens.
+  logic [1:0] errors_held;
+
+  assign errors_held = 2'(rep_valid && rep_type == RT_ERROR)
+      + 2'(res_valid && res_type == RT_ERROR);
+
   a_error_per_reject :
-  assert property (@(posedge clk) disable iff (!rst_n) errors_owed <= 4'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) errors_owed == 4'(errors_held));
 
   a_error_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,6 +167,8 @@ bind lin_solve lin_solve_chk u_lin_solve_chk (
     .cap_start(ctl.cap_start),
     .solve_start(ctl.solve_start),
     .cmd_reject(u_ls_cmd.cmd_take && u_ls_cmd.reject_reason != 4'd0),
+    .rep_valid(replies.valid),
+    .rep_type(replies.data[31:28]),
     .dim_n(cfg.dim_n),
     .rank(sol.rank),
     .solving(u_ls_cmd.op_q == lin_solve_pkg::OP_SOLVE)
