@@ -111,7 +111,7 @@ def test_elim_vectors_agree_with_stream_events():
 
 DIRECTIVES = {"params", "block", "A", "B", "C", "D", "state", "resstall", "cmd", "at", "expect",
               "valid_at", "valid_at_stream", "target", "capture_measure", "tap", "go", "tapwait",
-              "drain", "idle", "reset", "end"}
+              "drain", "idle", "reset", "end", "res_low_until"}
 
 
 def test_generator(tmp_path):

@@ -1,7 +1,7 @@
 // tb_ls_host_pkg: the host of the lin_solve top-level bench. Plays a case file
 // (tb/lin_solve/top/README.rst) directive by directive: command words on cmd, at free or at
 // exact cycles, expectations into the monitor, the linear block's tap samples with their gaps
-// and output faults, res back-pressure and resets.
+// and output faults, res back-pressure or a res hold up to a given cycle, and resets.
 package tb_ls_host_pkg;
   import tb_ls_common_pkg::*;
   import tb_ls_block_pkg::*;
@@ -371,6 +371,22 @@ package tb_ls_host_pkg;
         "resstall": begin
           need(tokens, 2);
           monitor.resstall_percent = dec(tokens[1]);
+        end
+        "res_low_until": begin
+          longint hold_end;
+          need(tokens, 2);
+          if (base < 0) fail("'res_low_until' before any 'go'");
+          hold_end = base + dec(tokens[1]);
+          if (hold_end <= sync.cycle + 1)
+            fail($sformatf(
+                 "res_low_until cycle %0d (base+%s) is not after the next cycle, now %0d",
+                 hold_end,
+                 tokens[1],
+                 sync.cycle
+                 ));
+          // The monitor has already chosen res_ready for the next cycle: the hold starts there.
+          monitor.res_low_until = hold_end;
+          drive.res_ready = 0;
         end
         "cmd": begin
           need(tokens, 3);

@@ -2,7 +2,7 @@
 // expected result words (operation words and replies, each class in order, with their due
 // cycles and targets), the SOLVE group back to back, res valid/ready, reset values, busy against
 // the operations taken and cmd_ready against the replies due (doc/lin_solve.rst, "Command
-// flow"); it also drives res_ready with random back-pressure.
+// flow"); it also drives res_ready with random back-pressure or holds it low up to a given cycle.
 package tb_ls_monitor_pkg;
   import tb_ls_common_pkg::*;
 
@@ -33,6 +33,7 @@ package tb_ls_monitor_pkg;
     tb_ls_expect op_q[$];
     tb_ls_expect reply_q[$];
     int resstall_percent;
+    longint res_low_until;  // res_ready low in every cycle before this one, -1: no such hold
 
     pins_t prev;
     bit have_prev;
@@ -55,6 +56,7 @@ package tb_ls_monitor_pkg;
     function new(tb_ls_drive drive);
       this.drive = drive;
       resstall_percent = 0;
+      res_low_until = -1;
       have_prev = 0;
       started = 0;
       busy_expected = 0;
@@ -115,13 +117,13 @@ package tb_ls_monitor_pkg;
         prev = pins;
         have_prev = 1;
         started = 1;
-        drive.res_ready = next_res_ready();
+        drive.res_ready = next_res_ready(cycle + 1);
         return;
       end
       if (!started) begin
         prev = pins;
         have_prev = 1;
-        drive.res_ready = next_res_ready();
+        drive.res_ready = next_res_ready(cycle + 1);
         return;
       end
       if ($isunknown(pins.cmd_ready) || $isunknown(pins.res_valid) || $isunknown(pins.busy))
@@ -171,10 +173,12 @@ package tb_ls_monitor_pkg;
       end
       if (pins.res_valid && pins.res_ready) take(pins.res_data, cycle);
       prev = pins;
-      drive.res_ready = next_res_ready();
+      drive.res_ready = next_res_ready(cycle + 1);
     endfunction
 
-    function bit next_res_ready();
+    // res_ready for cycle `upcoming`: held low before res_low_until, else resstall's rule.
+    function bit next_res_ready(longint upcoming);
+      if (upcoming < res_low_until) return 0;
       return resstall_percent == 0 || $urandom_range(99, 0) >= resstall_percent;
     endfunction
 
