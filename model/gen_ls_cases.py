@@ -6,6 +6,7 @@ OUTDIR/elim and OUTDIR/eqgen. Deterministic: every random choice comes from a fi
 import argparse
 import copy
 import sys
+import textwrap
 from pathlib import Path
 
 import numpy as np
@@ -912,6 +913,115 @@ def case_error_count(params):
     return case
 
 
+# ---------------------------------------------------------------- replies behind a held word
+def notes(case, text):
+    for line in textwrap.wrap(text, 96):
+        case.comment(line)
+
+
+def reply_command(case, at, word, valid, note, offered=False):
+    """A command with one reply (no operation), taken in cycle `at` of the time base, its reply
+    first valid on res in cycle `valid`: the word from the model, the cycles worked out by the
+    caller from the command flow. offered: the command is offered from the host's next cycle on
+    and taken once cmd_ready lets it in, which the caller places in `at`."""
+    replies, starts = case.dev.command(word)
+    assert len(replies) == 1 and not starts
+    if offered:
+        case.raw(f"cmd {word:08X} r  # {note}, taken in {at}")
+    else:
+        case.raw(f"at {at} {word:08X} r  # {note}")
+    case.expect(replies[0], f"valid_at_stream {valid}")
+
+
+def case_error_stall(params):
+    case = Case("ls_error_stall", "two rejected commands while the first ERROR word waits on "
+                "res: both ERROR words in order, two errors counted", params, 26)
+    notes(case, "Cycle 0 is the first cycle out of reset (the time base of go); res_ready is low "
+          "in 0..23 and high from 24.")
+    case.raw("go")
+    case.raw("res_low_until 24")
+    notes(case, f"4: SET_DIM n={params.N + 1} m=1 l=1, n > N: RANGE. ls_report's output register "
+          "is empty: it takes the reply in 5, the word is valid on res from 6 and cmd_ready is "
+          "high again in 6.")
+    reply_command(case, 4, enc.set_dim(params.N + 1, 1, 1), 6, "SET_DIM: RANGE")
+    notes(case, "6: CAPTURE 0, T = 0: RANGE. The output register holds the first word, so ls_cmd "
+          "holds this reply and cmd_ready is low from 7: two ERROR words are owed from 7 on. res "
+          "takes the first word in 24 and the register is refilled in that cycle with the held "
+          "reply: valid from 25, cmd_ready high again in 25.")
+    reply_command(case, 6, enc.capture(0), 25, "CAPTURE 0: RANGE")
+    notes(case, "25: STATUS, taken by ls_report in 26, valid from 27: idle, no window, 2 errors.")
+    reply_command(case, 25, enc.status(), 27, "STATUS")
+    return case
+
+
+def case_error_backlog(params):
+    case = Case("ls_error_backlog", "rejected commands behind a held ERROR word, as many as the "
+                "command flow lets in while res stalls, and behind a CAPTURE word", params, 28)
+    notes(case, "While res stalls two replies wait: one in ls_report's output register, one held "
+          "by ls_cmd with cmd_ready low. Cycle 0 is the first cycle out of reset; res_ready is "
+          "low in 0..29.")
+    case.raw("go")
+    release = 30
+    case.raw(f"res_low_until {release}")
+    notes(case, "2: UNKNOWN_OP, loaded in 3, valid from 4. 4: SOLVE with n = m = 0: NO_DIM, held. "
+          f"From 5 a WR_A of row {params.N} (RANGE) is offered: res takes the first word in "
+          f"{release}, the held reply is loaded then and valid from {release + 1}, cmd_ready is "
+          f"high in {release + 1} and the WR_A is taken there. res takes the NO_DIM word in "
+          f"{release + 1}; the RANGE word is loaded in {release + 2}, valid from {release + 3}.")
+    reply_command(case, 2, 0xC0000000, 4, "UNKNOWN_OP")
+    reply_command(case, 4, enc.solve(), release + 1, "SOLVE: NO_DIM, held")
+    reply_command(case, release + 1, enc.wr_row("A", params.N, 1), release + 3, "WR_A row N: RANGE",
+                  offered=True)
+    pulses = (40, 50)
+    final = 60
+    notes(case, f"res_ready low again from {release + 2}, high in the single cycles {pulses[0]} "
+          f"and {pulses[1]} and from {final} on. Each such cycle takes one word and refills the "
+          "register with the held reply (valid in the next cycle, cmd_ready high there); the next "
+          "rejected command is taken in that cycle and held: two ERROR words owed again.")
+    case.raw(f"res_low_until {pulses[0]}")
+    reply_command(case, release + 3, enc.capture(params.T_MAX + 1), pulses[0] + 1,
+                  "CAPTURE T_MAX+1: RANGE, held")
+    host = release + 3
+    behind = ((enc.read(6, 0), "READ target 6: RANGE, held"),
+              (enc.set_dim(1, params.M + 1, 1), "SET_DIM m = M+1: RANGE, held"))
+    for pulse, high, (word, note) in zip(pulses, pulses[1:] + (final,), behind):
+        # Wait to the res_ready cycle, then hold res_ready low from the next one.
+        case.raw(f"idle {pulse - host}")
+        case.raw(f"res_low_until {high}")
+        reply_command(case, pulse + 1, word, high + 1, note)
+        host = pulse + 1
+    notes(case, f"{final + 1}: STATUS, valid from {final + 3}: idle, no window, 6 errors.")
+    reply_command(case, final + 1, enc.status(), final + 3, "STATUS")
+    case.drain()
+
+    notes(case, "Behind a CAPTURE word: the operation's word goes first. A new time base, res_ready "
+          "low in 0..29. CAPTURE 2 in 1 (busy from 2, capture from 3), its samples in 10 and 11: "
+          "the capture ends in 11, ls_cap_if.done in 12, and its word waits behind the ERROR word "
+          "of a CLEAR in 3 (BUSY, loaded in 4, valid from 5). A CAPTURE in 5 (BUSY) is held by "
+          "ls_cmd, and from 6 an unknown opcode is offered. res takes the CLEAR's word in 30; the "
+          "CAPTURE word is loaded then, valid from 31 and taken there (busy low from 32); the held "
+          "reply is loaded in 31, valid from 32, cmd_ready high in 32, where the unknown opcode is "
+          "taken; its word is loaded in 33, valid from 34.")
+    case.block(TapBlock(1, 1, 1, [0], [0], [0], [0]))
+    case.raw("tap 10 0 0 0")
+    case.raw("tap 0 0 0 0")
+    case.raw("go")
+    case.raw(f"res_low_until {release}")
+    replies, starts = case.dev.command(enc.capture(2))
+    assert starts and not replies
+    case.raw(f"at 1 {enc.capture(2):08X} o  # CAPTURE 2")
+    reply_command(case, 3, enc.clear(), 5, "CLEAR while busy: BUSY")
+    reply_command(case, 5, enc.capture(2), release + 2, "CAPTURE while busy: BUSY, held")
+    case.expect(case.dev.capture_done(enc.CAPTURED, [(0, 0), (0, 0)], 2),
+                f"valid_at_stream {release + 1}")
+    reply_command(case, release + 2, 0xF0000000, release + 4, "UNKNOWN_OP", offered=True)
+    notes(case, f"{release + 4}: STATUS, valid from {release + 6}: idle, window of 2, 9 errors.")
+    reply_command(case, release + 4, enc.status(), release + 6, "STATUS")
+    case.raw("tapwait")
+    case.drain()
+    return case
+
+
 def random_command(rng, params, dev):
     """Any command, with fields mostly in range."""
     choice = int(rng.integers(0, 14))
@@ -990,7 +1100,8 @@ def top_cases(params):
             case_inconsistent(params), case_bad_edges(params), case_abort_capture(params), case_abort_solve(params), case_timeout(params),
             case_reset(params), case_targets(params), case_tap_edges(params), case_backpressure(params, 1),
             case_backpressure(params, 2), case_dims(params), case_error_count(params), case_chaos(params, 1),
-            case_chaos(params, 2), case_chaos(params, 3), case_chaos(params, 4)]
+            case_chaos(params, 2), case_chaos(params, 3), case_chaos(params, 4),
+            case_error_stall(params), case_error_backlog(params)]
 
 
 # ---------------------------------------------------------------- unit vectors
