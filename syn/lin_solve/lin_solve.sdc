@@ -9,14 +9,15 @@ set clk_period 20.0
 if {[info exists ::env(CLOCK_PERIOD_NS)]} {
   set clk_period $::env(CLOCK_PERIOD_NS)
 }
-# Insertion delay of the on-chip clock tree: about 1.8 ns at the slow corner (release 1.0 layout) and
-# about half that at the fast corner. The SoC launches and captures the I/O signals from its own tree,
-# as deep as ours, so the virtual clock carries that span as early and late source latency: setup
-# launches inputs late and captures outputs early, hold launches inputs early and captures outputs
-# late, and no I/O path gains the on-chip tree's delay as credit at either corner. -source is needed,
-# as a plain latency on a virtual clock is dropped after CTS.
-set clk_insertion 1.8
-set clk_insertion_early 0.9
+# Insertion delay of the on-chip clock tree: 1.07 to 1.13 ns at the slow corner and 0.43 to 0.46 ns at the
+# fast one (report_clock_latency on a 50 MHz layout of this RTL, routed), rounded outward.
+# The SoC launches and captures the I/O signals from its own tree, as deep as ours, so the virtual
+# clock carries that whole span as early and late source latency: setup launches inputs late and
+# captures outputs early, hold launches inputs early and captures outputs late, at both corners, so
+# no I/O path gains the on-chip tree's delay as credit. -source is needed, as a plain latency on a
+# virtual clock is dropped after CTS.
+set clk_insertion 1.2
+set clk_insertion_early 0.4
 # Setup uncertainty: PLL jitter (about 0.1 ns) plus margin for on-chip variation the flow's
 # single-corner analysis does not model. Hold: skew margin for the post-CTS tree.
 set setup_uncertainty [expr {$clk_period * 0.03}]
