@@ -810,7 +810,7 @@ Clock and constraints
 lin_solve is timed at 50 MHz (20 ns) at the slow corner (ss, 100 C,
 1.60 V) and the fast corner (ff, -40 C, 1.95 V) of sky130hd.
 ``syn/lin_solve/lin_solve.sdc`` holds twig_seq's production constraint set,
-with the same figures:
+with lin_solve's own clock tree in the virtual clock's latency:
 
 ==========================  ==================  ==========================================
 constraint                  value               why
@@ -828,11 +828,12 @@ output delay, setup         20 % of the period  the SoC's share of each I/O cycl
 output delay, hold          0 ns                each output may feed an SoC flop
                                                 directly; its hold time is within the
                                                 hold uncertainty
-virtual I/O clock           source latency      the SoC's flops hang on a tree whose
-                            early 0.9 ns,       insertion is about 1.8 ns at the slow
-                            late 1.8 ns         corner and half that at the fast one: no
-                                                I/O path gains the on-chip tree's delay
-                                                as credit at either corner
+virtual I/O clock           source latency      the SoC's flops hang on a tree as deep as
+                            early 0.4 ns,       ours, whose insertion is 1.07 to 1.13 ns
+                            late 1.2 ns         at the slow corner and 0.43 to 0.46 ns at
+                                                the fast one (routed, 50 MHz): no I/O
+                                                path gains the on-chip tree's delay as
+                                                credit at either corner
 driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input; about
                             buf_2; 0.02 pF      four gate inputs and wire on each output
 ==========================  ==================  ==========================================

@@ -1456,10 +1456,11 @@ output delay, hold          0 ns                each output may feed an SoC flop
                                                 directly; its hold time is within the
                                                 hold uncertainty
 virtual I/O clock           source latency      the SoC's flops hang on a tree as deep as
-                            early 0.9 ns,       ours, whose insertion is about 1.8 ns at
-                            late 1.8 ns         the slow corner and half that at the fast
-                                                one: no I/O path gains the on-chip tree's
-                                                delay as credit at either corner
+                            early 0.7 ns,       ours, whose insertion is 1.88 to 2.06 ns
+                            late 2.1 ns         at the slow corner and 0.77 to 0.84 ns at
+                                                the fast one: no I/O path gains the
+                                                on-chip tree's delay as credit at either
+                                                corner
 driving cell, load          sky130_fd_sc_hd     an SoC buffer drives each input; about
                             buf_2; 0.02 pF      four gate inputs and wire on each output
 ==========================  ==================  ==========================================
@@ -1468,7 +1469,11 @@ The virtual clock's early latency times the launch of an input and the
 capture of an output for hold, and the capture of an output for setup; its
 late latency times the launch of an input for setup and the capture of an
 output for hold. Both corners are analysed with the whole span, so the
-figures hold wherever the SoC's tree lies between them. The flow repairs
+figures hold wherever the SoC's tree lies between them, and the on-chip
+tree lies inside it at both corners (``make pnr_report`` prints its range
+and fails on an I/O path that meets timing only by a credit from outside
+the span). The tree figures were read (OpenSTA's report_clock_latency) after
+clock-tree synthesis of a 50 MHz layout of the 2.0 RTL. The flow repairs
 hold at both corners against these minimum figures (``syn/config.mk``,
 HOLD_SLACK_MARGIN 0.05 ns).
 
