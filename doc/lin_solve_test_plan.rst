@@ -199,6 +199,8 @@ a command taken in the op_done cycle        ``c_cmd_at_op_done``            top/
 (still checked as busy)
 a group word held by res back-pressure      ``c_group_stalled``             top/backpressure_1
 a reply waiting behind an operation word    ``c_reply_behind_operation``    top/arbitration_hand
+a reply waiting behind an ERROR word that   ``c_reply_behind_error``        top/error_stall
+res holds (two replies owed)
 ==========================================  ==============================  =====================
 
 Reset in operation

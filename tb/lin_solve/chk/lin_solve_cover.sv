@@ -247,6 +247,10 @@ module lin_solve_cover
   c_reply_behind_operation :
   cover property (@(posedge clk) disable iff (!rst_n)
       rep_valid && !rep_ready && res_valid && res_type <= RT_CAPTURE);
+  // Two replies owed at once: one in ls_cmd's reply register behind an ERROR word that res holds.
+  c_reply_behind_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rep_valid && !rep_ready && res_valid && !res_ready && res_type == RT_ERROR);
 
   // ---------------------------------------------------------------- reset in operation
   // A run starts from random state with rst_n low: only a reset after the first one counts.

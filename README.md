@@ -318,7 +318,7 @@ CAPTURE_TIMEOUT.
   duplicated; the SOLVE header is valid T*m+2n+4 cycles after the SOLVE word is taken
   (84 at T=16, m=4, n=8; 292 at T=32, m=8, n=16), against the T*m+2n+8 target.
 - `make coverage` (default set): lin_solve's RTL line coverage 100.0 % (274 of 274 points), branch
-  coverage 99.6 % (227 of 228), 57 of 57 cover points of
+  coverage 99.6 % (227 of 228), 58 of 58 cover points of
   [doc/lin_solve_test_plan.rst](doc/lin_solve_test_plan.rst) hit; the one branch not reached
   (ls_capture's gap count in the bench's instance with CAPTURE_TIMEOUT = 1, where it cannot
   rise without ending the capture) is named in the test plan; nothing is excluded but the
