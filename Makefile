@@ -324,6 +324,43 @@ test_soak: $(BUILD)/soak/obj/sim
 	bash tb/run_tests.sh $(BUILD)/soak/obj/sim $(BUILD)/soak/ids/soak/tests.txt $(BUILD)/soak/logs \
 	  $(BUILD)/results.txt $(BUILD)
 
+# ---------------------------------------------------------------- test_wide_long (outside CI)
+# The tests tb/set_skips.txt skips at the wide set for CI time (reason "CI time: ..."), on the
+# wide builds of test, into $(BUILD)/long_results.txt. Fails if one fails or gives no result.
+# Each test may run LONG_TIMEOUT seconds of wall clock, not test's 900; the benches' own cycle
+# watchdogs still end a hung test.
+LONG_SET := wide
+LONG_TIMEOUT ?= 7200
+long_names = $(shell awk -v set=$(LONG_SET) '$$1 == set && $$4 " " $$5 == "CI time:" \
+	$(if $(1),&& $$2 == "$(1)") {print $(if $(1),$$3,$$2 "/" $$3)}' $(TS_SKIPS))
+LONG_BENCHES := $(sort $(foreach t,$(call long_names,),$(firstword $(subst /, ,$(t)))))
+LONG_IDS := $(addprefix $(LONG_SET)_,$(LONG_BENCHES))
+.PHONY: test_wide_long $(addprefix long_,$(LONG_IDS))
+
+define LONG_RULES
+long_$(LONG_SET)_$(1): $(BUILD)/p_$(LONG_SET)/$(1)/obj/sim $(if $(filter top,$(1)),cases_$(LONG_SET))
+	mkdir -p $(BUILD)/p_$(LONG_SET)/long_ids/$(LONG_SET)_$(1)
+	awk 'FNR == NR { long[$$$$1]; next } ($$$$1 in long)' <(printf '%s\n' $(call long_names,$(1))) \
+	  $(call tb_dir,$(1))/tests.txt >$(BUILD)/p_$(LONG_SET)/long_ids/$(LONG_SET)_$(1)/tests.txt
+	TEST_TIMEOUT=$(LONG_TIMEOUT) bash tb/run_tests.sh $(BUILD)/p_$(LONG_SET)/$(1)/obj/sim \
+	  $(BUILD)/p_$(LONG_SET)/long_ids/$(LONG_SET)_$(1)/tests.txt $(BUILD)/p_$(LONG_SET)/logs/$(1) \
+	  $(BUILD)/long_results.txt $(BUILD)/p_$(LONG_SET)
+endef
+$(foreach b,$(LONG_BENCHES),$(eval $(call LONG_RULES,$(b))))
+
+test_wide_long:
+	@test -n "$(LONG_BENCHES)" || { echo "test_wide_long: no CI-time skips in $(TS_SKIPS)"; exit 1; }
+	mkdir -p $(BUILD)
+	rm -f $(BUILD)/long_results.txt
+	$(MAKE) -k -j2 $(addprefix long_,$(LONG_IDS)) || true
+	@touch $(BUILD)/long_results.txt; pass=$$(grep -c '^PASS ' $(BUILD)/long_results.txt); \
+	  fail=$$(grep -c '^FAIL ' $(BUILD)/long_results.txt); kfail=$$(grep -c '^KNOWN_FAIL ' $(BUILD)/long_results.txt); \
+	  missing=0; for t in $(addprefix $(LONG_SET)_,$(call long_names,)); do \
+	    grep -qE "^[A-Z_]+ $$t$$" $(BUILD)/long_results.txt \
+	    || { echo "test_wide_long: no result from $$t"; missing=$$((missing+1)); }; done; \
+	  echo "$$pass passed, $$((fail+missing)) failed, $$kfail known failing (tests/known_failing.txt)"; \
+	  [ $$fail -eq 0 ] && [ $$missing -eq 0 ]
+
 # Every test bench runs even if an earlier one fails; the summary line decides.
 test:
 	mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(TBS))

@@ -3,11 +3,13 @@
 # A test passes only on exit status 0 with a "TEST PASSED" line; anything else is a failure.
 # A line "<name> skip <reason>" is a test that means nothing at this parameter set: it is reported
 # as skipped with its reason. With COVERAGE_DIR set, each test also writes its coverage database
-# there. Exits 1 when a test failed that tests/known_failing.txt does not list, so a single
+# there. A test still running after TEST_TIMEOUT seconds (900 unless set) is stopped and fails.
+# Exits 1 when a test failed that tests/known_failing.txt does not list, so a single
 # bench's make target fails on it too.
 set -u
 bin=$1 list=$2 logdir=$3 results=$4 build=$5
 known=tests/known_failing.txt
+limit=${TEST_TIMEOUT:-900}
 failed=0
 mkdir -p "$logdir"
 while read -r name seed args; do
@@ -24,8 +26,10 @@ while read -r name seed args; do
     args="$args +verilator+coverage+file+$COVERAGE_DIR/${id//\//_}.dat"
   fi
   # shellcheck disable=SC2086
-  if timeout 900 "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" $args >"$log" 2>&1 \
-    && grep -q '^TEST PASSED' "$log"; then
+  timeout "$limit" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" $args >"$log" 2>&1
+  rc=$?
+  [[ $rc -eq 124 ]] && echo "run_tests: stopped after $limit s" >>"$log"
+  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log"; then
     verdict=PASS
   else
     verdict=FAIL
