@@ -117,14 +117,31 @@ both ends of its range; their tests are named `narrow_<bench>/<name>` and `wide_
 (`make test_narrow_walker`, ...), and a test that means nothing at a set is listed with its
 reason in `tb/set_skips.txt` and reported as skipped.
 
+Random tests in `make test`: at the defaults, every bench's. At narrow, every unit bench's; at
+the top level only the cases built from the parameters (`param_trees_*`, `param_lin_*`), as the
+other random cases are written for the default widths. At wide, every unit bench's but the
+walker's `random_b`, `random_c` and `random_timeouts` (its `random_a`, `random_quiet` and
+`random_upsets` run); at the top level `random_trees_1` to `_3`, `param_trees_*` and
+`param_lin_*` (`lin_random_*` and `random_release_*` need lin_chk rows of M=4 L=2 K_MAX=4).
+res_tx and irq_ctl take no parameters (their default run stands for every set); the soak runs at
+the defaults only, twig_seq_apb's `random_traffic_*` at its five sets. Those three wide walker
+tests and the wide top-level `timeout_edges` and `quiet_run` are skipped for CI time only (reason
+"CI time:"; each TIMEOUT costs 65,535 cycles there): they run only in `make test_wide_long`,
+outside CI.
+
 Single benches: `make test_walker`, `make test_top`, `make test_soak` (`SOAK_CYCLES=5000000`
 for a long soak), `make ls_test` (lin_solve only), ... ; `make BUILD=<dir> ...` builds
 elsewhere. The Python packages (numpy, galois, pytest; `model/requirements.txt`) are installed
 into `build/venv` by the Makefile. Tools used: Verilator 5.052, slang, Verible, Yosys with
 read_slang, SymbiYosys with yices and abc, Python 3.11 or newer.
 
-Outside CI (release checks; `FLOW_HOME` and `PDK_ROOT` set, as on the flow machines):
+Outside CI (the release checks need `FLOW_HOME` and `PDK_ROOT` set, as on the flow machines;
+`make test_wide_long` needs neither):
 
+- `make test_wide_long`: the tests `tb/set_skips.txt` skips at the wide set for CI time, on the
+  wide builds of `make test`, two benches at a time, each test allowed `LONG_TIMEOUT` seconds
+  (7,200 unless set) instead of 900, results in `$(BUILD)/long_results.txt`. It ends with one
+  line `N passed, N failed, N known failing` and fails if a test fails or gives no result.
 - `make pnr NUM_CORES=4`: the stock OpenROAD flow (`syn/config.mk`, `syn/twig_seq.sdc`) into
   `$(BUILD)/pnr`, then `make pnr_report`; at 10 ns, or at the 20 ns floor with
   `CLOCK_PERIOD_NS=20` in the environment.
@@ -179,6 +196,15 @@ move with the machine's load; figures of cycles do not).
   hand-written in `tests/cases/`) and 6 soak seeds of 400,000 cycles; the narrow and wide sets
   (the skips in `tb/set_skips.txt`, a reason each); twig_seq_apb's 51 at five sets; lin_solve's
   126 at two.
+- `make test_wide_long` (its two benches at a time, beside two layout runs):
+  `4 passed, 1 failed, 0 known failing` in 22 minutes 27 seconds. The wide walker's `random_b`
+  (1,191,089 cycles, 263 s), `random_c` (667,664 cycles, 157 s) and `random_timeouts` (3,673,428
+  cycles, 926 s, over the 900 s `make test` allows a test) and the top-level `timeout_edges`
+  (722,088 cycles, 123 s) pass. `quiet_run` fails after 398 s: its drain of a quiet RUN of 255
+  outlasts the host's limit on one wait (NODES x (TIMEOUT_CYC + 2) + 200,000 cycles, 2,297,184
+  here), and the whole case runs 6,754,752 cycles against the bench's default watchdog of
+  3,000,000; on an uncommitted copy of the bench with both limits raised it passes (432 result
+  words checked, 1,421 s).
 - `make coverage`: twig_seq's RTL line coverage 98.4 % (478 of 486 points) and branch
   coverage 99.0 % (622 of 628), target 90 % each; 86 of 86 cover points of the test plan hit.
   The points not reached are named in the test plan (the unreachable `default` arms and the
@@ -386,11 +412,14 @@ CAPTURE_TIMEOUT.
   decision bits (`in_range`, `over`) are not covered, like every other control register. A
   data bit flipped together with its parity bit is not seen (the soak deposits such double
   flips and checks the outcome the stored values give).
-- 162 twig_seq tests are skipped at the narrow and wide sets (`tb/set_skips.txt`, a reason
-  each): most are directed tests written around default widths; the random tests run at every
-  set. twig_seq_apb's `err_saturate` runs at its default set only (4 skips), as its 16-bit
-  counts do not depend on the parameters.
-  Coverage is measured at the default set only.
+- 162 twig_seq tests are skipped at the narrow and wide sets in `make test` (`tb/set_skips.txt`,
+  a reason each): most are directed tests written around default widths. Not every random test
+  runs at every set ("Parameter sets" above): at wide, the walker's random testing in CI rests on
+  `random_a`, `random_quiet` and `random_upsets`, and the timeout-weighted `random_timeouts` with
+  `random_b`, `random_c` and the top-level `timeout_edges` and `quiet_run` run only in
+  `make test_wide_long`, outside CI. twig_seq_apb's `err_saturate` runs at its default set only
+  (4 skips), as its 16-bit counts do not depend on the parameters. Coverage is measured at the
+  default set only.
 - The soak's stimulus stays out of the windows where the pins leave a cycle-level outcome open
   (listed in `tb/README.rst`, "Command soak"). Of the 2.0 commands its random streams include
   trace modes, irq mask and clear, SET_PERIOD and periodic RUNs with ABORT; they do not include
