@@ -2,8 +2,9 @@
 // experiment, bank isolation and the swap boundary, response ordering, the timeout boundary, the
 // candidate registers against the entry-cycle reads, BANK_ERROR and CHECK timing, the checked
 // copies, the validated-bank start rule, fail, quiet RUN and SUMMARY, RUN bookkeeping, the
-// period_tmr and trace handshakes and legal state. A bench that deposits an upset into the
-// candidate registers or the copies increments cand_upset_count or copy_upset_count.
+// rising node index, the period_tmr and trace handshakes and legal state. A bench that deposits
+// an upset into the candidate registers or the copies increments cand_upset_count or
+// copy_upset_count.
 module walker_chk
   import twig_seq_pkg::*;
 #(
@@ -118,6 +119,7 @@ module walker_chk
 
   logic x_transfer;
   logic waiting;
+  logic running;  // an experiment's running states: x or y wait, or the CHECK cycle
   logic stray_event;
   logic in_exp;  // an experiment is in progress: started, its verdict not yet taken or skipped
   logic is_summary;
@@ -125,6 +127,7 @@ module walker_chk
   logic non_ok_shown;
   assign x_transfer = x_valid && x_ready;
   assign waiting = st_wait_x || st_wait_y;
+  assign running = st_wait_x || st_wait_y || st_check;
   assign stray_event = y_valid && y_ready && !resp_accept;
   assign in_exp = st_wait_x || st_wait_y || st_check || st_verdict || st_skip;
   assign is_summary = verdict_word.status == ST_SUMMARY;
@@ -408,6 +411,17 @@ module walker_chk
 
   a_verdict_in_bounded_time :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_wait <= VERDICT_BOUND);
+
+  // Within an experiment the node index only rises: a CHILD not above the current node ends in
+  // NO_MATCH whatever the bank holds, so an experiment visits at most NODES nodes.
+  a_node_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      running
+  ) && running |-> cur_node >= $past(
+      cur_node
+  ));
 
   a_verdict_word_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
