@@ -1,10 +1,10 @@
 // walker_chk: bound assertions of walker: x and word stream rules, one verdict per started
 // experiment, bank isolation and the swap boundary, response ordering, the timeout boundary, the
 // candidate registers against the entry-cycle reads, BANK_ERROR and CHECK timing, the checked
-// copies, the validated-bank start rule, fail, quiet RUN and SUMMARY, RUN bookkeeping, the
-// rising node index, the period_tmr and trace handshakes and legal state. A bench that deposits
-// an upset into the candidate registers or the copies increments cand_upset_count or
-// copy_upset_count.
+// copies, the validated-bank start rule, fail, quiet RUN and SUMMARY, RUN bookkeeping and the
+// RUN of n, the rising node index, the period_tmr and trace handshakes and legal state. A bench
+// that deposits an upset into the candidate registers or the copies increments cand_upset_count
+// or copy_upset_count.
 module walker_chk
   import twig_seq_pkg::*;
 #(
@@ -115,7 +115,9 @@ module walker_chk
   localparam int VERDICT_BOUND = NODES * (TIMEOUT_CYC + 2);
 
   verdict_word_t verdict_word;
+  summary_word_t summary_word;
   assign verdict_word = verdict_data;
+  assign summary_word = verdict_data;
 
   logic x_transfer;
   logic waiting;
@@ -188,6 +190,12 @@ module walker_chk
   int summaries;
   logic st_summary_prev;
   logic summary_taken;
+  // run_n: the n of the RUN word; run_cut: the RUN may lose experiments (periodic, an ABORT, or
+  // the active bank not validated in one of its cycles); run_words: its verdict words taken,
+  // SUMMARY excluded (at most 2^RUN_W-1 in a RUN that is not periodic).
+  logic [RUN_W-1:0] run_n;
+  logic run_cut;
+  logic [RUN_W:0] run_words;
 
   logic copies_bad;  // a weight copy or the alphabet copy fails its parity check
   logic slot_bad_now;  // a branch slot on the main port fails its parity check
@@ -255,6 +263,9 @@ module walker_chk
       run_is_quiet <= 1'b0;
       summaries <= 0;
       st_summary_prev <= 1'b0;
+      run_n <= '0;
+      run_cut <= 1'b0;
+      run_words <= '0;
     end else begin
       if (x_transfer) begin
         x_pending <= 1'b1;
@@ -323,6 +334,18 @@ module walker_chk
         summaries <= summaries + 1;
       end
       st_summary_prev <= st_summary;
+      // The RUN of n: a periodic RUN (a RUN word's periodic bit, or a period's start) counts as
+      // cut, as a period whose verdicts are all OK and that is not its check's last sends no word.
+      if (run_start) begin
+        run_n <= run_count;
+        run_cut <= !active_validated || run_periodic;
+        run_words <= '0;
+      end else if (per_start) begin
+        run_cut <= 1'b1;
+      end else begin
+        if (abort || !active_validated) run_cut <= 1'b1;
+        if (verdict_valid && verdict_ready && !is_summary) run_words <= run_words + 1'b1;
+      end
     end
   end
 
@@ -755,6 +778,20 @@ module walker_chk
 
   a_word_within_run :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> busy);
+
+  // A RUN of n that no ABORT and no lost validation cut short makes n verdicts: a loud RUN has
+  // offered n verdict words when busy falls, a quiet one's SUMMARY counts n completed.
+  a_run_offers_n :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      busy
+  ) && !busy && !run_cut && !run_is_quiet |-> run_words == {1'b0, run_n});
+
+  a_quiet_run_counts_n :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && summary_taken && !run_cut && run_is_quiet |-> summary_word.completed == R_COUNT_W'(run_n));
 
   // ABORT while the periodic check is active and no RUN is in progress sends the all-zero
   // SUMMARY, the check's end word; with no check active and no RUN it has no effect.
