@@ -1512,7 +1512,10 @@ limits on SVA in mind:
   upset, and a selected candidate whose slot fails parity ends in
   BANK_ERROR; the response-accept decision never depends on a bank read; no experiment starts on a bank that is not validated; ``fail`` falls
   only at a CLEAR_FAIL strobe; a quiet RUN sends no OK verdict and exactly
-  one SUMMARY, as its last word;
+  one SUMMARY, as its last word; the node index only rises within an
+  experiment; a RUN of n that is not periodic and that no ABORT and no loss
+  of the active bank's validation cut short offers n verdict words, or if
+  quiet a SUMMARY that counts n completed;
 * lin_chk: no commit while a report is held; an armed injection never
   applies to an unchecked record and is used at most once;
 * period_tmr: a ``start`` only while the walker is ``run_idle``; RUNs never
