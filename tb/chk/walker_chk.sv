@@ -1,9 +1,10 @@
 // walker_chk: bound assertions of walker: x and word stream rules, one verdict per started
 // experiment, bank isolation and the swap boundary, response ordering, the timeout boundary, the
 // candidate registers against the entry-cycle reads, BANK_ERROR and CHECK timing, the checked
-// copies, the validated-bank start rule, fail, quiet RUN and SUMMARY, RUN bookkeeping, the
-// period_tmr and trace handshakes and legal state. A bench that deposits an upset into the
-// candidate registers or the copies increments cand_upset_count or copy_upset_count.
+// copies, the validated-bank start rule, fail, quiet RUN and SUMMARY, RUN bookkeeping and the
+// RUN of n, the rising node index, the period_tmr and trace handshakes and legal state. A bench
+// that deposits an upset into the candidate registers or the copies increments cand_upset_count
+// or copy_upset_count.
 module walker_chk
   import twig_seq_pkg::*;
 #(
@@ -114,10 +115,13 @@ module walker_chk
   localparam int VERDICT_BOUND = NODES * (TIMEOUT_CYC + 2);
 
   verdict_word_t verdict_word;
+  summary_word_t summary_word;
   assign verdict_word = verdict_data;
+  assign summary_word = verdict_data;
 
   logic x_transfer;
   logic waiting;
+  logic running;  // an experiment's running states: x or y wait, or the CHECK cycle
   logic stray_event;
   logic in_exp;  // an experiment is in progress: started, its verdict not yet taken or skipped
   logic is_summary;
@@ -125,6 +129,7 @@ module walker_chk
   logic non_ok_shown;
   assign x_transfer = x_valid && x_ready;
   assign waiting = st_wait_x || st_wait_y;
+  assign running = st_wait_x || st_wait_y || st_check;
   assign stray_event = y_valid && y_ready && !resp_accept;
   assign in_exp = st_wait_x || st_wait_y || st_check || st_verdict || st_skip;
   assign is_summary = verdict_word.status == ST_SUMMARY;
@@ -185,6 +190,12 @@ module walker_chk
   int summaries;
   logic st_summary_prev;
   logic summary_taken;
+  // run_n: the n of the RUN word; run_cut: the RUN may lose experiments (periodic, an ABORT, or
+  // the active bank not validated in one of its cycles); run_words: its verdict words taken,
+  // SUMMARY excluded (at most 2^RUN_W-1 in a RUN that is not periodic).
+  logic [RUN_W-1:0] run_n;
+  logic run_cut;
+  logic [RUN_W:0] run_words;
 
   logic copies_bad;  // a weight copy or the alphabet copy fails its parity check
   logic slot_bad_now;  // a branch slot on the main port fails its parity check
@@ -252,6 +263,9 @@ module walker_chk
       run_is_quiet <= 1'b0;
       summaries <= 0;
       st_summary_prev <= 1'b0;
+      run_n <= '0;
+      run_cut <= 1'b0;
+      run_words <= '0;
     end else begin
       if (x_transfer) begin
         x_pending <= 1'b1;
@@ -320,6 +334,18 @@ module walker_chk
         summaries <= summaries + 1;
       end
       st_summary_prev <= st_summary;
+      // The RUN of n: a periodic RUN (a RUN word's periodic bit, or a period's start) counts as
+      // cut, as a period whose verdicts are all OK and that is not its check's last sends no word.
+      if (run_start) begin
+        run_n <= run_count;
+        run_cut <= !active_validated || run_periodic;
+        run_words <= '0;
+      end else if (per_start) begin
+        run_cut <= 1'b1;
+      end else begin
+        if (abort || !active_validated) run_cut <= 1'b1;
+        if (verdict_valid && verdict_ready && !is_summary) run_words <= run_words + 1'b1;
+      end
     end
   end
 
@@ -408,6 +434,17 @@ module walker_chk
 
   a_verdict_in_bounded_time :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_wait <= VERDICT_BOUND);
+
+  // Within an experiment the node index only rises: a CHILD not above the current node ends in
+  // NO_MATCH whatever the bank holds, so an experiment visits at most NODES nodes.
+  a_node_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      running
+  ) && running |-> cur_node >= $past(
+      cur_node
+  ));
 
   a_verdict_word_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -741,6 +778,20 @@ module walker_chk
 
   a_word_within_run :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> busy);
+
+  // A RUN of n that no ABORT and no lost validation cut short makes n verdicts: a loud RUN has
+  // offered n verdict words when busy falls, a quiet one's SUMMARY counts n completed.
+  a_run_offers_n :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      busy
+  ) && !busy && !run_cut && !run_is_quiet |-> run_words == {1'b0, run_n});
+
+  a_quiet_run_counts_n :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && summary_taken && !run_cut && run_is_quiet |-> summary_word.completed == R_COUNT_W'(run_n));
 
   // ABORT while the periodic check is active and no RUN is in progress sends the all-zero
   // SUMMARY, the check's end word; with no check active and no RUN it has no effect.
