@@ -265,11 +265,14 @@ pins only), worst setup slack into each unit's registers at the slow corner:
 | irq_ctl | +0.228 ns | +7.424 ns |
 | whole block, slow / fast corner | +0.207 / +5.624 ns | +6.971 / +13.324 ns |
 
-The response-accept path at 10 ns (`make syn_timing`, "response-accept path"): y_data at 3.800
-ns (1.8 ns of virtual clock latency and 2 ns of input delay), a buffer to eight loads, one
-mux4 (the 2^Y_W-to-1 select of a registered candidate and of the alphabet copy's bit, 1.32 ns),
-then nine gates of the state decision and of the VERDICT interrupt event into irq_ctl's `irq`
-register, arriving at 9.716 ns against 11.248 ns required: +1.532 ns. No bank multiplexer is on
+The table was measured again with the constraints' minimum I/O delays and the virtual clock's
+early and late latency (0.7 and 2.1 ns); the figures did not move, as before placement the core
+clock carries the same 2.1 ns ideal latency as an input's launch. The response-accept path at
+10 ns (`make syn_timing`, "response-accept path"): y_data at 4.118 ns (2.1 ns of virtual clock
+latency and 2 ns of input delay), a buffer to eight loads, one mux4 (the 2^Y_W-to-1 select of a
+registered candidate and of the alphabet copy's bit), then the gates of the state decision and
+of the VERDICT interrupt event into irq_ctl's `irq` register, arriving at 10.016 ns against
+11.548 ns required: +1.532 ns. No bank multiplexer is on
 it; the 1.0 RTL timed the same way had -2.17 ns on this path, through the child's bank read.
 The walker's worst path before placement is its start cycle (node 0's weights to x_valid).
 
