@@ -13,9 +13,22 @@ package tb_host_pkg;
   import tb_irq_check_pkg::*;
   import tb_port_checker_pkg::*;
 
-  // Longest a single wait (cmd_ready, wait, drain) may take before the bench gives up, beyond
-  // the longest experiment the parameters allow (every node at its timeout).
-  localparam int WAIT_MARGIN = 200_000;
+  // A wait (cmd_ready, wait, drain, ...) gives up after the cycles the specification allows for
+  // what is outstanding as it starts (wait_limit). Its terms, from doc/spec.rst:
+  // - walker, "Invariants": every experiment ends within NODES*(TIMEOUT_CYC+2) cycles of its
+  //   start, whatever the bank holds and the peers do (the target's stalls, latency and silence);
+  // - walker, "RUN bookkeeping": the next experiment of a RUN presents its x two cycles after the
+  //   verdict was taken, three with a swap pending; a quiet RUN's SUMMARY follows its last verdict
+  //   in the next cycle, and the first experiment starts two cycles after its RUN word;
+  // - res_tx: one word a cycle with res_ready high, a word taken valid on res a cycle later, the
+  //   grant round robin over three sources: a word waits at most three cycles of a free res;
+  //   besides the words expected, res_tx's two-entry buffer and each source may hold one;
+  // - validator: VALIDATE is done within NODES+4 cycles of its start, the longest a command holds
+  //   cmd_ready low on its own (its strobe, the report and its take add three).
+  localparam int RUN_GAP = 3;
+  localparam int WORD_CYCLES = 3;
+  localparam int WORDS_HELD = 5;
+  localparam int COMMAND_EXTRA = 4 + 3;
   localparam int DRAIN_TAIL = 50;
 
   // Shared per-cycle view: the rising edge that ends a cycle triggers `tick` once every
@@ -47,6 +60,10 @@ package tb_host_pkg;
     bit lin_background;
     bit response_sync;
     longint unsigned response_cycle;
+    // The wait of the case that came closest to its limit: the cycles it took (those the design
+    // had) and its limit.
+    longint unsigned worst_wait;
+    longint unsigned worst_wait_limit;
     logic [M_MAX-1:0] lin_faults[int];
 
     function new(virtual tb_twig_seq_if vif, tb_sync sync, tb_scoreboard sb, tb_target target,
@@ -65,6 +82,8 @@ package tb_host_pkg;
       line_no = 0;
       response_sync = 0;
       lin_background = 0;
+      worst_wait = 0;
+      worst_wait_limit = 1;
     endfunction
 
     task automatic next_cycle();
@@ -136,13 +155,12 @@ package tb_host_pkg;
     // line after it is taken in cycle g(k)+d and strobes in g(k)+d+1.
     task automatic period_wait(int index, int offset);
       longint signed target_cycle;
-      int unsigned   waited;
       if (irq_chk.period == 0) fail("periodwait: no periodic check armed");
       target_cycle = period_cycle(index, offset) - 64'sd1;
       if (target_cycle < longint'(sync.cycle))
         fail($sformatf("periodwait: cycle %0d has passed (now %0d)", target_cycle, sync.cycle));
-      waited = 0;
-      while (longint'(sync.cycle) < target_cycle) wait_until_done("periodwait", waited);
+      // A wait for a cycle number: it ends whatever the design does.
+      while (longint'(sync.cycle) < target_cycle) next_cycle();
     endtask
 
     // busy, fail, irq: the pin as sampled at the last edge.
@@ -157,20 +175,62 @@ package tb_host_pkg;
     endfunction
 
     // ------------------------------------------------------------ waiting
-    function int unsigned wait_limit();
-      return WAIT_MARGIN + cfg.nodes * (cfg.timeout_cyc + 2);
+    // Experiments that may still have to end before a wait started now is over: those left of a
+    // RUN word taken and of the RUN in progress (the running one included); in a periodic check
+    // also the next period's RUN, which may be the one that ends the check.
+    function longint unsigned experiments_due();
+      longint unsigned due;
+      due = 0;
+      if (port_chk.run_pending)
+        due += longint'(port_chk.run_pending_count) * (port_chk.run_pending_periodic ? 2 : 1);
+      if (port_chk.in_run) begin
+        if (port_chk.remaining > 0) due += longint'(port_chk.remaining);
+        if (port_chk.per_mode) due += longint'(port_chk.per_count);
+      end
+      return due;
     endfunction
 
-    task automatic wait_until_done(string what, ref int unsigned cycles);
-      cycles++;
-      if (cycles > wait_limit())
+    // The period in force: a periodic check's next RUN may start up to one period away (a
+    // SET_PERIOD during the check applies from a later period start).
+    function longint unsigned period_due();
+      int unsigned period_now;
+      if (!port_chk.per_mode && !(port_chk.run_pending && port_chk.run_pending_periodic)) return 0;
+      period_now = irq_chk.period_in(sync.cycle);
+      return longint'((irq_chk.period > period_now) ? irq_chk.period : period_now);
+    endfunction
+
+    // The wait limit of a wait started now, from the specification's bounds (the terms at the top
+    // of this file), plus the target's latency: a response to an x taken may come that late, also
+    // after a TIMEOUT.
+    function longint unsigned wait_limit();
+      return experiments_due() * longint'(cfg.nodes * (cfg.timeout_cyc + 2) + RUN_GAP) +
+          period_due() + longint'(sb.outstanding() + WORDS_HELD) * WORD_CYCLES +
+          longint'(cfg.nodes + COMMAND_EXTRA + RUN_GAP + target.latency_max);
+    endfunction
+
+    // A cycle the bench spends on its own stimulus, which no design state can hold up: res_ready
+    // held low by the random stall with a word on res (at 100 % the stall never ends, so those
+    // cycles count), or a linear-block run streaming in the background (it ends by itself).
+    function bit bench_stall();
+      return lin_background || (sync.pins.res_valid && !sync.pins.res_ready &&
+                                monitor.resstall_percent < 100);
+    endfunction
+
+    // One cycle of a wait that started with `limit`; `cycles` counts the cycles the design had.
+    task automatic wait_cycle(string what, longint unsigned limit, ref longint unsigned cycles);
+      if (!bench_stall()) cycles++;
+      if (cycles * worst_wait_limit >= worst_wait * limit) begin
+        worst_wait = cycles;
+        worst_wait_limit = limit;
+      end
+      if (cycles > limit)
         $fatal(
             1,
-            "%s:%0d: %s did not complete within %0d cycles (%s, busy=%0d cmd_ready=%0d)",
+            "%s:%0d: %s did not complete within %0d cycles, the spec's bound for what was outstanding (%s, busy=%0d cmd_ready=%0d)",
             case_path,
             line_no,
             what,
-            wait_limit(),
+            limit,
             sb.pending_str(),
             sync.pins.busy,
             sync.pins.cmd_ready
@@ -179,12 +239,14 @@ package tb_host_pkg;
     endtask
 
     task automatic send_cmd(logic [31:0] word);
-      int unsigned waited;
+      longint unsigned waited;
+      longint unsigned limit;
       waited = 0;
+      limit  = wait_limit();
       vif.cmd_valid <= 1'b1;
       vif.cmd_data  <= word;
       do
-        wait_until_done($sformatf("cmd %08h", word), waited);
+        wait_cycle($sformatf("cmd %08h", word), limit, waited);
       while (!(sync.pins.cmd_valid && sync.pins.cmd_ready));
       commands_sent++;
       if (response_sync) begin
@@ -207,17 +269,21 @@ package tb_host_pkg;
     endfunction
 
     task automatic drain();
-      int unsigned waited;
+      longint unsigned waited;
+      longint unsigned limit;
       waited = 0;
-      while (!quiet()) wait_until_done("drain", waited);
+      limit  = wait_limit();
+      while (!quiet()) wait_cycle("drain", limit, waited);
       repeat (DRAIN_TAIL) next_cycle();
     endtask
 
     task automatic wait_words(int src, int unsigned count);
-      int unsigned waited;
+      longint unsigned waited;
+      longint unsigned limit;
       waited = 0;
+      limit  = wait_limit();
       while (sb.arrived[src] < count)
-        wait_until_done($sformatf("wait %s %0d", src_name(src), count), waited);
+        wait_cycle($sformatf("wait %s %0d", src_name(src), count), limit, waited);
     endtask
 
     task automatic apply_reset(int cycles);
@@ -248,6 +314,8 @@ package tb_host_pkg;
     endtask
 
     task automatic lin_run(int samples, int gap_percent);
+      // A gap of 100 % would never end; the waits beside a background run rely on its end.
+      if (gap_percent >= 100) fail("linrun and linbg take a gap percentage below 100");
       lin.check_complete();
       for (int index = 0; index < samples; index++) begin
         while (gap_percent > 0 && $urandom_range(
@@ -263,9 +331,11 @@ package tb_host_pkg;
     endtask
 
     task automatic lin_wait();
-      int unsigned waited;
+      longint unsigned waited;
+      longint unsigned limit;
       waited = 0;
-      while (lin_background) wait_until_done("linwait", waited);
+      limit  = wait_limit();
+      while (lin_background) wait_cycle("linwait", limit, waited);
     endtask
 
     // linrun in the background: the directives after it run while the samples stream.
@@ -530,16 +600,18 @@ package tb_host_pkg;
         end
         "at_response": begin
           int unsigned base;
-          int unsigned waited;
+          longint unsigned waited;
+          longint unsigned limit;
           int offset;
           if (tokens.size() != 2 && tokens.size() != 3) fail("at_response takes 1 or 2 operands");
           offset = (tokens.size() == 3) ? dec(tokens[2]) : 0;
           base   = target.responses_sent;
           waited = 0;
+          limit  = wait_limit();
           while (!(target.y_valid_next && target.responses_sent + 1 == base + dec(
               tokens[1]
           )))
-          wait_until_done("at_response", waited);
+          wait_cycle("at_response", limit, waited);
           repeat (offset) next_cycle();
           response_sync  = 1;
           response_cycle = sync.cycle + 1;
@@ -666,6 +738,12 @@ package tb_host_pkg;
         default: fail($sformatf("unknown directive '%s'", op));
       endcase
     endtask
+
+    function void report();
+      $display(
+          "host: the wait closest to its limit took %0d cycles of %0d (res stalls and background lin excepted)",
+          worst_wait, worst_wait_limit);
+    endfunction
 
     task automatic run_case(string path);
       string tokens[$];

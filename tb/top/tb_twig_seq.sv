@@ -301,6 +301,7 @@ module tb_twig_seq #(
     pins.rst_n <= 1'b1;
     host.run_case(case_path);
 
+    host.report();
     port_chk.report();
     irq_chk.report();
     monitor.report();
