@@ -26,11 +26,16 @@ module tb_twig_seq #(
 
   localparam int CLK_HALF_PERIOD = 10;  // time units; the bench counts cycles, not time
   localparam int RESET_CYCLES = 4;
+  // Cycle watchdog of a whole case: 3,000,000 cycles for everything but its TIMEOUTs, plus, for a
+  // case that names them (+timeouts=N in tests.txt), TIMEOUT_CYC+2 cycles for each of the N
+  // TIMEOUT verdicts it meets, the time the spec gives a step that times out, so the figure
+  // follows the parameter set. +max_cycles=N replaces the whole figure.
   localparam longint unsigned DEFAULT_MAX_CYCLES = 3_000_000;
 
   logic clk;
   longint unsigned cycle;
   longint unsigned max_cycles;
+  longint unsigned case_timeouts;
   bit trace;  // +trace: one line per cycle with every pin
 
   tb_twig_seq_if pins (.clk(clk));
@@ -263,7 +268,9 @@ module tb_twig_seq #(
   initial begin
     string case_path;
     if (!$value$plusargs("case=%s", case_path)) $fatal(1, "no +case=<file> given");
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
+    if (!$value$plusargs("timeouts=%d", case_timeouts)) case_timeouts = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles))
+      max_cycles = DEFAULT_MAX_CYCLES + case_timeouts * longint'(TIMEOUT_CYC + 2);
     trace = $test$plusargs("trace");
     set_cfg(X_W, Y_W, NODES, W_W, M, L, K_MAX, TIMEOUT_CYC, LABEL_W, RUN_W);
     $display(
