@@ -197,14 +197,14 @@ move with the machine's load; figures of cycles do not).
   (the skips in `tb/set_skips.txt`, a reason each); twig_seq_apb's 51 at five sets; lin_solve's
   126 at two.
 - `make test_wide_long` (its two benches at a time, beside two layout runs):
-  `4 passed, 1 failed, 0 known failing` in 22 minutes 27 seconds. The wide walker's `random_b`
-  (1,191,089 cycles, 263 s), `random_c` (667,664 cycles, 157 s) and `random_timeouts` (3,673,428
-  cycles, 926 s, over the 900 s `make test` allows a test) and the top-level `timeout_edges`
-  (722,088 cycles, 123 s) pass. `quiet_run` fails after 398 s: its drain of a quiet RUN of 255
-  outlasts the host's limit on one wait (NODES x (TIMEOUT_CYC + 2) + 200,000 cycles, 2,297,184
-  here), and the whole case runs 6,754,752 cycles against the bench's default watchdog of
-  3,000,000; on an uncommitted copy of the bench with both limits raised it passes (432 result
-  words checked, 1,421 s).
+  `5 passed, 0 failed, 0 known failing` in 21 minutes 41 seconds. The wide walker's `random_b`
+  (1,191,089 cycles, 249 s), `random_c` (667,664 cycles, 155 s) and `random_timeouts` (3,673,428
+  cycles, 837 s) and the top-level `timeout_edges` (722,088 cycles, 120 s) and `quiet_run` (432
+  result words checked, 6,754,752 cycles, 1,176 s) pass. The top-level bench's limit on a wait
+  follows the spec's bounds for what is outstanding (NODES x (TIMEOUT_CYC + 2) + 3 cycles for
+  each experiment due, so a drain of a quiet RUN of 255 may take 255 of them), and `quiet_run`
+  widens its watchdog by TIMEOUT_CYC + 2 cycles for each of its 103 TIMEOUTs (`+timeouts=103`:
+  9,750,311 cycles here, 3,026,574 at the defaults).
 - `make coverage`: twig_seq's RTL line coverage 98.4 % (478 of 486 points) and branch
   coverage 99.0 % (622 of 628), target 90 % each; 86 of 86 cover points of the test plan hit.
   The points not reached are named in the test plan (the unreachable `default` arms and the
