@@ -362,19 +362,31 @@ CAPTURE_TIMEOUT.
   drawn with shuf, seed and commands in its header): `mutants: lin_solve: 18 of 20 killed, 2 waived`; ls16 and ls17 are waived as
   equivalent with eqy proofs (`formal/eqy/`, ls17 at reduced parameters, the reason in
   `tb/README.rst`).
-- Layout (outside CI, `make ls_pnr NUM_CORES=3` then `make ls_pnr_report`) at the defaults and
-  50 MHz with the production constraints: 4,948 cells after synthesis, 6,355 standard cells in
-  the final layout, 44,409 um^2, 46.0 % utilisation; every net routed, 0 router DRC
-  violations; worst setup slack +6.772 ns at the slow corner and +11.418 ns at the fast one,
-  worst hold slack +0.809 ns and +0.182 ns; paths to outputs +13.625 ns at the slow corner
-  without the 0.707 ns of credit the virtual clock's 1.8 ns leaves them against the tree's
-  1.093 ns; no slew, capacitance or fanout violation. About 90 minutes of flow on the shared
-  machine.
+- Layout (outside CI, `make ls_pnr NUM_CORES=4` then `make ls_pnr_report`) at the defaults and
+  50 MHz with the production constraints, their minimum I/O delays and the virtual clock's
+  span of 0.4 to 1.2 ns: 4,948 cells after synthesis, 6,437 standard cells in the final layout,
+  45,039 um^2, 46.6 % utilisation; every net routed, 0 router DRC violations; no slew,
+  capacitance or fanout violation. The tree spans 1.083 to 1.139 ns at the slow corner and 0.440
+  to 0.465 ns at the fast one, inside the virtual clock's span, so no I/O figure below takes a
+  credit:
+
+  | figure | slow corner | fast corner |
+  |---|---|---|
+  | worst setup slack | +7.362 ns (cmd_data into ls_cmd) | +12.088 ns |
+  | setup, paths to outputs | +11.096 ns | +14.090 ns |
+  | worst hold slack | +0.194 ns (an input into the capture window) | +0.049 ns (cmd_ready, an output) |
+  | hold, paths from inputs | +0.194 ns | +0.183 ns |
+  | hold, paths to outputs | +2.516 ns | +0.049 ns |
+
+  The flow repaired hold against the minimum I/O delays (70 hold buffers after clock-tree
+  synthesis); the fast corner's output hold is the margin the flow fixes to (0.05 ns). About 30
+  minutes of flow on four cores, beside a twig_seq layout.
 - Gate level (`make ls_gatesim` on that layout's final netlist, Icarus from X with the
   sky130_fd_sc_hd models): the lecture example and two random solves (one UNIQUE, one
   INCONSISTENT), 18 result words as the model expects, every control output known in all 644
   cycles out of reset; `make ls_gatesim_rtl` passes the same bench on the RTL. The bench was
-  shown to fail on a wrong expected word, on the netlist and on the RTL.
+  shown to fail on a wrong expected word, on the netlist and on the RTL (on the earlier layout
+  of the same RTL).
 - Pre-route timing of the widest set (`make ls_syn`, N=16 M=8 L=8 T_MAX=32, to floorplan,
   22,040 cells): at 50 MHz worst setup slack +5.91 ns at the slow corner and +12.48 ns at the
   fast one; at 100 MHz +0.05 ns and +5.21 ns, the worst path at both clocks from cmd_data into
