@@ -146,13 +146,22 @@ Outside CI (the release checks need `FLOW_HOME` and `PDK_ROOT` set, as on the fl
   `$(BUILD)/pnr`, then `make pnr_report`; at 10 ns, or at the 20 ns floor with
   `CLOCK_PERIOD_NS=20` in the environment.
 - `make pnr_report`: `syn/pnr_report.py` reads a finished run and prints cell count, area,
-  utilisation, setup and hold slack at the slow and fast corners (OpenSTA on the final
-  database with its extracted parasitics), the slack of the response-accept path (y_data into
-  the walker's registers), the clock tree's arrival against the 1.8 ns the virtual I/O clock
-  carries and the input and output paths without the credit a difference gives them, router
-  DRC violations and unrouted nets. It fails on a missing or unparsed report and on a missed
-  target: setup and hold >= 0 at both corners, I/O paths >= 0 without tree credit, 0 DRC,
-  0 unrouted.
+  utilisation, router DRC violations, slew, capacitance and fanout violations, unrouted nets,
+  and, from OpenSTA on the final database with its extracted parasitics at the slow and fast
+  corners: the worst setup and hold slack; the clock tree's insertion range (the smallest and
+  largest clock arrival over all register clock pins); the worst setup and hold paths from the
+  inputs and to the outputs, each also without the credit the tree can give it against the
+  virtual I/O clock's early and late latency (read from the SDC: an input's setup path gains
+  where the tree's largest insertion exceeds the late figure, an output's where the smallest
+  is below the early one; an input's hold path where the smallest is below the early figure,
+  an output's where the largest exceeds the late one); for twig_seq the worst y_data path into
+  the walker and the worst y_data path overall with its endpoint, setup and hold, and the
+  y_data endpoints per unit. The response-accept cone the script takes from the RTL is the
+  walker, irq_ctl (VERDICT and BANK_ERROR events), cmd_rx (STATUS's BE bit) and tree_bank (the
+  validated flags); a y_data endpoint in another unit is noted. It fails on a missing or
+  unparsed report or figure (no y_data path into the walker among them) and on a missed
+  target: setup and hold >= 0 at both corners, the y_data paths included, I/O setup and hold
+  >= 0 without tree credit, 0 DRC, 0 unrouted.
 - `make syn_timing`: twig_seq through the flow to floorplan at the constraints' clock, then
   `syn/report_timing.tcl`: the worst setup slack per corner, the worst path into each unit and
   the whole response-accept path (data pins only, as resets are not yet buffered); it fails on
@@ -442,8 +451,6 @@ CAPTURE_TIMEOUT.
   on the netlist; the plain gate-level bench `tb/gate` plays one case (customer example and the
   lin_chk example) and checks `irq` only at its reset value; READ, quiet RUN, parity, LIN_TEST,
   the trace, the interrupt and the periodic check are not exercised on a netlist.
-- `make pnr_report` prints the clock's arrival at the worst setup endpoint, not the tree's
-  largest insertion delay, when it compares the tree with the virtual clock's 1.8 ns.
 - Repeated code remains (`duplicates` lists it): the walker and cmd_rx benches have long runs
   of same-shape checks; the formal environments repeat the port lists and interface instances
   of the benches they mirror, and each formal property stands again as its SVA twin, as the two
