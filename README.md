@@ -189,7 +189,8 @@ move with the machine's load; figures of cycles do not).
 
 - `.ci/run` on a fresh clone with an empty HOME (`make lint test elab coverage formal
   mutants`): passes in 44 minutes 18 seconds on the eight cores, with a twig_seq layout
-  routing on four of them, on the tree before the last documentation commits. Of that,
+  routing on four of them, on the tree before the last documentation commits and the layout
+  report's revision (outside CI). Of that,
   `make lint test elab` took about 29 minutes (from the build folder's file times), over its
   ten-minute aim: the wide walker bench alone runs about 17 minutes, one test after another.
   The whole run is over its half-hour aim; see the known issues.
