@@ -207,7 +207,8 @@ move with the machine's load; figures of cycles do not).
   400,000 cycles; the narrow and wide sets (the skips in `tb/set_skips.txt`, a reason each);
   twig_seq_apb's 51 at five sets; lin_solve's 130 at two.
 - `make test_wide_long` (its two benches at a time, beside two layout runs):
-  `5 passed, 0 failed, 0 known failing` in 21 minutes 41 seconds. The wide walker's `random_b`
+  `5 passed, 0 failed, 0 known failing` in 21 minutes 41 seconds, and again on the final tree
+  of this revision (with the walker checker's new RUN-of-n and node-rises assertions). The wide walker's `random_b`
   (1,191,089 cycles, 249 s), `random_c` (667,664 cycles, 155 s) and `random_timeouts` (3,673,428
   cycles, 837 s) and the top-level `timeout_edges` (722,088 cycles, 120 s) and `quiet_run` (432
   result words checked, 6,754,752 cycles, 1,176 s) pass. The top-level bench's limit on a wait
