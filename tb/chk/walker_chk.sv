@@ -131,7 +131,7 @@ module walker_chk
   assign waiting = st_wait_x || st_wait_y;
   assign running = st_wait_x || st_wait_y || st_check;
   assign stray_event = y_valid && y_ready && !resp_accept;
-  assign in_exp = st_wait_x || st_wait_y || st_check || st_verdict || st_skip;
+  assign in_exp = running || st_verdict || st_skip;
   assign is_summary = verdict_word.status == ST_SUMMARY;
   assign verdict_shown = verdict_valid && !is_summary;
   assign non_ok_shown = verdict_shown && (verdict_word.status != ST_OK);
@@ -280,7 +280,7 @@ module walker_chk
       end
       x_valid_prev <= x_valid;
       step_age_q <= waiting ? step_age : 0;
-      verdict_wait <= (st_wait_x || st_wait_y || st_check) ? verdict_wait + 1 : 0;
+      verdict_wait <= running ? verdict_wait + 1 : 0;
       entered <= start || resp_accept;
       if (start) begin
         ent_node <= '0;
